@@ -1,0 +1,47 @@
+# Marjoram-ACQ build, lint and test targets
+
+PYTHON ?= python3
+BUILD ?= build
+BUILDS := product pnr formal
+
+include tools/tools.mk
+
+.PHONY: all lint test test-unit test-model elab synth pnr coverage formal mutants model trials gps-cycles clean
+
+all: lint test elab
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b: verilator -Wall"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$b.f --top-module mrj_top; \
+	  echo "lint $$b: slang"; \
+	  slang -q -f rtl/$$b.f --top mrj_top; \
+	done
+	@echo "lint: all builds clean"
+
+test: test-model test-unit
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model
+
+test-unit:
+	$(PYTHON) dv/run.py --build $(BUILD)/tests
+
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(call ELAB_RUN,rtl/$$b.f); \
+	done
+	@echo "elab: all builds clean"
+
+synth:
+	$(SYNTH_RUN)
+
+gps-cycles:
+	$(PYTHON) dv/run.py --build $(BUILD)/long --only 'top_gps_timing*' --manifest dv/tb/tests_long.yaml
+
+trials:
+	$(PYTHON) dv/model/trials.py
+
+clean:
+	rm -rf $(BUILD) obj_dir

@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+"""Run the testbenches listed in dv/**/tests.yaml and print one summary line."""
+
+import argparse
+import fnmatch
+import glob
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+import yaml
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def load_tests(pattern, manifests=None):
+    tests = []
+    if not manifests:
+        manifests = sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.yaml"), recursive=True))
+    for manifest in manifests:
+        with open(manifest) as handle:
+            entries = yaml.safe_load(handle) or []
+        for entry in entries:
+            entry["manifest"] = os.path.relpath(manifest, ROOT)
+            tests.append(entry)
+    if pattern:
+        tests = [t for t in tests if any(fnmatch.fnmatch(t["name"], p) for p in pattern.split(","))]
+    return tests
+
+
+def expand(text, values):
+    for key, value in values.items():
+        text = text.replace("{" + key + "}", str(value))
+    return text
+
+
+def run_one(test, seed, sim, build_root, extra_args):
+    name = f"{test['name']}.s{seed}"
+    out = os.path.join(build_root, name)
+    os.makedirs(out, exist_ok=True)
+    values = {"out": out, "seed": seed, "root": ROOT}
+    log_path = os.path.join(out, "sim.log")
+    timeout = int(test.get("timeout_s", 600))
+    start = time.time()
+    with open(log_path, "w") as log:
+        if test.get("prep"):
+            prep = expand(test["prep"], values)
+            log.write(f"# prep: {prep}\n")
+            log.flush()
+            result = subprocess.run(prep, shell=True, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            if result.returncode != 0:
+                return name, False, "prep failed", time.time() - start, log_path
+        defines = " ".join(f"+define+{d}" for d in test.get("defines", []))
+        plusargs = " ".join(expand(a, values) for a in test.get("plusargs", []))
+        template = os.environ.get("SIM_RUN_VERILATOR" if sim == "verilator" else "SIM_RUN")
+        if not template:
+            return name, False, "no simulator command in the environment", 0.0, log_path
+        command = expand(template, {
+            "filelist": test["filelist"], "top": test["top"], "seed": seed,
+            "defines": defines, "plusargs": plusargs, "out": out, "args": extra_args,
+        })
+        log.write(f"# run: {command}\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, timeout=timeout, text=True, errors="replace")
+        except subprocess.TimeoutExpired:
+            return name, False, f"wall-clock time-out after {timeout} s", time.time() - start, log_path
+        log.write(result.stdout)
+    text = result.stdout
+    passed_line = any(line.strip() == "TEST PASSED" for line in text.splitlines())
+    failed_line = "TEST FAILED" in text
+    if result.returncode != 0:
+        reason = f"exit code {result.returncode}"
+    elif failed_line:
+        reason = "testbench reported a failure"
+    elif not passed_line:
+        reason = "no TEST PASSED line"
+    else:
+        reason = ""
+    return name, reason == "", reason, time.time() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--only", default="", help="comma-separated name patterns")
+    parser.add_argument("--sim", default="default", choices=["default", "verilator"])
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--args", default="")
+    parser.add_argument("--manifest", action="append", default=[],
+                        help="read these manifests instead of every dv/**/tests.yaml")
+    options = parser.parse_args()
+
+    tests = load_tests(options.only, [os.path.join(ROOT, m) for m in options.manifest])
+    if not tests:
+        print("no tests matched")
+        print("0 passed, 1 failed")
+        return 1
+
+    from concurrent.futures import ThreadPoolExecutor
+    work = [(t, s) for t in tests for s in t.get("seeds", [1])]
+    results = []
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = [(t, pool.submit(run_one, t, s, options.sim, options.build, options.args)) for t, s in work]
+        for test, future in futures:
+            name, ok, reason, seconds, log_path = future.result()
+            known = test.get("known_issue", "")
+            tag = "PASS" if ok else ("KNOWN" if known else "FAIL")
+            detail = "" if ok else f" ({reason}; log {os.path.relpath(log_path, ROOT)})"
+            print(f"{tag:5} {name:40} {seconds:7.1f} s{detail}", flush=True)
+            results.append((ok, known, name))
+
+    passed = sum(1 for ok, _, _ in results if ok)
+    known_failed = [name for ok, known, name in results if not ok and known]
+    failed = sum(1 for ok, known, _ in results if not ok and not known)
+    if known_failed:
+        print(f"known issues, failing as listed in doc/known_issues.rst: {', '.join(known_failed)}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
