@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/capture/capture.f
+dv/unit/capture/tb_capture.sv

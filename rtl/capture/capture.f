@@ -1,0 +1,1 @@
+rtl/capture/mrj_capture.sv

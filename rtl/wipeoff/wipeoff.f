@@ -1,0 +1,1 @@
+rtl/wipeoff/mrj_wipeoff.sv
