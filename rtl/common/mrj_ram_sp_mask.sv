@@ -88,6 +88,10 @@ module mrj_ram_sp_mask #(
 `endif
   end
 
+  // Only the assertions read the reset
+  logic unused_reset;
+  assign unused_reset = rst_ni;
+
   `MRJ_ASSERT_KNOWN(ReqKnown, req_i)
   `MRJ_ASSERT(AddrInRange, req_i |-> 32'(addr_i) < Words)
 
