@@ -88,6 +88,7 @@ module mrj_fft_stage
   logic signed [HighW-1:0] rr_high_q, ii_high_q, ri_high_q, ir_high_q;
   logic signed [LowW-1:0] rr_low_q, ii_low_q, ri_low_q, ir_low_q;
   logic signed [ProdW-1:0] sum_re, sum_im;
+  logic unused_sum_low;
 
   logic result_valid_q;
   logic [FftPosW-1:0] result_tag_q;
@@ -96,6 +97,9 @@ module mrj_fft_stage
   `MRJ_STATIC_ASSERT(g_delay_power_of_two, Delay >= 1 && Delay <= 32 && (Delay & (Delay - 1)) == 0)
 
   assign advance = tick_i && used_i;
+
+  // Rounded away below the result
+  assign unused_sum_low = ^{sum_re[ProductShift-1:0], sum_im[ProductShift-1:0]};
 
   // Phase and butterfly
   assign butterfly = in_tag_i[DelayW];
