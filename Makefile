@@ -45,3 +45,6 @@ trials:
 
 clean:
 	rm -rf $(BUILD) obj_dir
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --python $(PYTHON)

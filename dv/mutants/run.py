@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the repository and run its test."""
+
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+ACTIVE = os.path.join(ROOT, "dv", "mutants", "active_units.txt")
+COPIED = ["rtl", "dv", "lint", "tools", "Makefile"]
+
+
+def active_units():
+    with open(ACTIVE) as handle:
+        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+
+
+def run_mutant(row, build, python):
+    copy = os.path.join(build, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in COPIED:
+        source = os.path.join(ROOT, item)
+        target = os.path.join(copy, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, target, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, target)
+
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+    # A mutant that does not build is no kill; it leaves the table instead
+    build_check = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/pnr.f", "--top-module", "mrj_top"],
+        cwd=copy, capture_output=True, text=True)
+    if build_check.returncode != 0:
+        return row, "build error", build_check.stderr.strip().splitlines()[0] if build_check.stderr.strip() else ""
+
+    result = subprocess.run(
+        [python, os.path.join(copy, "dv", "run.py"), "--only", row["test"].replace("|", ","), "--jobs", "1",
+         "--build", os.path.join(copy, "build", "tests")],
+        cwd=copy, capture_output=True, text=True)
+    output = result.stdout + result.stderr
+    if "wall-clock time-out" in output:
+        verdict = "time-out"
+    elif result.returncode != 0:
+        verdict = "killed"
+    else:
+        verdict = "survived"
+    return row, verdict, output.strip().splitlines()[-1] if output.strip() else ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--python", default=sys.executable)
+    options = parser.parse_args()
+
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    units = active_units()
+    chosen = [row for row in rows if row["unit"] in units]
+    waived = {row["id"] for row in rows if row.get("waiver")}
+    if not chosen:
+        print("no active mutants")
+        print("0 passed, 1 failed")
+        return 1
+
+    os.makedirs(options.build, exist_ok=True)
+    failures = 0
+    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for row, verdict, last in pool.map(lambda r: run_mutant(r, options.build, options.python), chosen):
+            print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {verdict} ({row['test']})")
+            if verdict != "killed" and row["id"] not in waived:
+                failures += 1
+    print(f"mutants: {len(chosen) - failures} killed, {failures} not killed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
