@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/ctrl/ctrl.f
+dv/unit/ctrl/tb_ctrl.sv

@@ -1,0 +1,2 @@
+-f rtl/formal.f
+dv/unit/ctrl/tb_top_smoke.sv

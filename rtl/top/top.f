@@ -1,0 +1,1 @@
+rtl/top/mrj_top.sv

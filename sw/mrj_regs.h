@@ -1,0 +1,231 @@
+/* Marjoram-ACQ register map */
+
+#ifndef MRJ_REGS_H
+#define MRJ_REGS_H
+
+#include <stdint.h>
+
+#define MRJ_ID_VALUE 0x4D524A31u
+
+/* Offsets */
+#define MRJ_ID 0x000u
+#define MRJ_BUILD 0x004u
+#define MRJ_CTRL 0x008u
+#define MRJ_STATUS 0x00Cu
+#define MRJ_IRQ_STATUS 0x010u
+#define MRJ_IRQ_ENABLE 0x014u
+#define MRJ_ERR_CODE 0x018u
+#define MRJ_FLUSH_COUNT 0x01Cu
+#define MRJ_CAP_LEN 0x020u
+#define MRJ_CAP_TAG 0x024u
+#define MRJ_CAP_COUNT 0x028u
+#define MRJ_SAMPLE_COUNT 0x02Cu
+#define MRJ_TABLE_PRIME 0x030u
+#define MRJ_JOB_TAG 0x040u
+#define MRJ_JOB_MODE 0x044u
+#define MRJ_CODE_LEN 0x048u
+#define MRJ_LFSR_A_TAPS 0x04Cu
+#define MRJ_LFSR_A_INIT 0x050u
+#define MRJ_LFSR_A_OUT 0x054u
+#define MRJ_LFSR_A_SHORT 0x058u
+#define MRJ_LFSR_B_TAPS 0x05Cu
+#define MRJ_LFSR_B_INIT 0x060u
+#define MRJ_LFSR_B_OUT 0x064u
+#define MRJ_LFSR_B_SHORT 0x068u
+#define MRJ_WEIL_PRIME 0x06Cu
+#define MRJ_WEIL_INDEX 0x070u
+#define MRJ_WEIL_POS 0x074u
+#define MRJ_SEGMENTS 0x078u
+#define MRJ_REPEATS 0x07Cu
+#define MRJ_WINDOW_OFFSET 0x080u
+#define MRJ_CARR_START 0x084u
+#define MRJ_CARR_STEP 0x088u
+#define MRJ_CODE_START 0x08Cu
+#define MRJ_CODE_STEP 0x090u
+#define MRJ_FREQ 0x094u
+#define MRJ_PHASE 0x098u
+#define MRJ_SHIFTS 0x09Cu
+#define MRJ_EXCLUSION 0x0A0u
+#define MRJ_THRESH 0x0A4u
+#define MRJ_RES_INFO 0x100u
+#define MRJ_RES_NOISE 0x104u
+#define MRJ_RES_CYCLES 0x108u
+#define MRJ_RES_PEAK_VALUE(n) (0x10Cu + 8u * (n))
+#define MRJ_RES_PEAK_POS(n) (0x110u + 8u * (n))
+#define MRJ_MEMCODE(i) (0x800u + 4u * (i))
+#define MRJ_RESIDUE(i) (0x1000u + 4u * (i))
+
+#define MRJ_MEMCODE_WORDS 128u
+#define MRJ_RESIDUE_WORDS 512u
+#define MRJ_QUEUE_DEPTH 8u
+#define MRJ_RESULT_DEPTH 4u
+
+/* Field access: MRJ_GET(value, FIELD) and MRJ_SET(FIELD, x) */
+#define MRJ_GET(value, field) (((uint32_t)(value) & field##_MASK) >> field##_SHIFT)
+#define MRJ_SET(field, x) (((uint32_t)(x) << field##_SHIFT) & field##_MASK)
+
+/* BUILD */
+#define MRJ_BUILD_BRANCHES_SHIFT 0
+#define MRJ_BUILD_BRANCHES_MASK 0x0000FFFFu
+#define MRJ_BUILD_MAX_SEGS_SHIFT 16
+#define MRJ_BUILD_MAX_SEGS_MASK 0x00FF0000u
+#define MRJ_BUILD_LOG2_CAP_SHIFT 24
+#define MRJ_BUILD_LOG2_CAP_MASK 0xFF000000u
+
+/* CTRL, exactly one bit a write */
+#define MRJ_CTRL_PUSH (1u << 0)
+#define MRJ_CTRL_ABORT (1u << 1)
+#define MRJ_CTRL_FLUSH (1u << 2)
+#define MRJ_CTRL_CAPTURE (1u << 3)
+#define MRJ_CTRL_POP (1u << 4)
+
+/* STATUS */
+#define MRJ_STATUS_QUEUED_SHIFT 0
+#define MRJ_STATUS_QUEUED_MASK 0x0000000Fu
+#define MRJ_STATUS_RESULTS_SHIFT 4
+#define MRJ_STATUS_RESULTS_MASK 0x00000070u
+#define MRJ_STATUS_RUNNING (1u << 8)
+#define MRJ_STATUS_CAP_BUSY (1u << 9)
+#define MRJ_STATUS_CAP_VALID (1u << 10)
+#define MRJ_STATUS_TABLE_BUILDING (1u << 11)
+#define MRJ_STATUS_QUEUE_FULL (1u << 12)
+#define MRJ_STATUS_RESULT_AVAILABLE (1u << 13)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define MRJ_IRQ_RESULT (1u << 0)
+#define MRJ_IRQ_CAPTURE_DONE (1u << 1)
+#define MRJ_IRQ_ERROR (1u << 2)
+
+/* ERR_CODE */
+enum mrj_err {
+  MRJ_ERR_NONE = 0,
+  MRJ_ERR_QUEUE_FULL = 1,
+  MRJ_ERR_FIELD = 2,
+  MRJ_ERR_CODE_STEP = 3,
+  MRJ_ERR_BUSY = 4,
+  MRJ_ERR_MEMCODE_USED = 5,
+  MRJ_ERR_UNMAPPED = 6,
+  MRJ_ERR_READ_ONLY = 7,
+  MRJ_ERR_TABLE_BUSY = 8,
+  MRJ_ERR_RESULT_EMPTY = 9
+};
+
+#define MRJ_ERR_CODE_MASK 0x0000000Fu
+#define MRJ_FLUSH_COUNT_MASK 0x0000000Fu
+#define MRJ_CAP_LEN_MASK 0x0001FFFFu
+#define MRJ_CAP_COUNT_MASK 0x0001FFFFu
+
+/* TABLE_PRIME */
+#define MRJ_TABLE_PRIME_PRIME_SHIFT 0
+#define MRJ_TABLE_PRIME_PRIME_MASK 0x00003FFFu
+#define MRJ_TABLE_PRIME_VALID (1u << 31)
+
+/* JOB_TAG */
+#define MRJ_JOB_TAG_SHIFT 0
+#define MRJ_JOB_TAG_MASK 0x0000FFFFu
+
+/* JOB_MODE */
+#define MRJ_JOB_MODE_CODE_SRC_SHIFT 0
+#define MRJ_JOB_MODE_CODE_SRC_MASK 0x00000003u
+#define MRJ_JOB_MODE_SUBCARRIER_SHIFT 2
+#define MRJ_JOB_MODE_SUBCARRIER_MASK 0x0000000Cu
+#define MRJ_JOB_MODE_SCPC (1u << 4)
+#define MRJ_JOB_MODE_WEIL_TRUNCATE (1u << 5)
+
+enum mrj_code_src {
+  MRJ_CODE_LFSR = 0,
+  MRJ_CODE_WEIL = 1,
+  MRJ_CODE_MEMORY = 2
+};
+
+enum mrj_subcarrier {
+  MRJ_SUB_NONE = 0,
+  MRJ_SUB_SINE = 1,
+  MRJ_SUB_COSINE = 2
+};
+
+/* CODE_LEN, LFSR_*, WEIL_PRIME, WEIL_INDEX and WEIL_POS */
+#define MRJ_CHIP_MASK 0x00003FFFu
+
+/* SEGMENTS */
+#define MRJ_SEGMENTS_M_SHIFT 0
+#define MRJ_SEGMENTS_M_MASK 0x00001FFFu
+#define MRJ_SEGMENTS_L_SHIFT 16
+#define MRJ_SEGMENTS_L_MASK 0x007F0000u
+#define MRJ_SEGMENTS_FFT_SHIFT 24
+#define MRJ_SEGMENTS_FFT_MASK 0x03000000u
+
+enum mrj_fft_size {
+  MRJ_FFT_16 = 0,
+  MRJ_FFT_32 = 1,
+  MRJ_FFT_64 = 2
+};
+
+/* REPEATS and WINDOW_OFFSET */
+#define MRJ_REPEATS_MASK 0x000000FFu
+#define MRJ_WINDOW_OFFSET_MASK 0x0000FFFFu
+
+/* FREQ */
+#define MRJ_FREQ_COUNT_SHIFT 0
+#define MRJ_FREQ_COUNT_MASK 0x0000007Fu
+#define MRJ_FREQ_STEP_SHIFT 8
+#define MRJ_FREQ_STEP_MASK 0x00007F00u
+
+/* PHASE */
+#define MRJ_PHASE_START_SHIFT 0
+#define MRJ_PHASE_START_MASK 0x00007FFFu
+#define MRJ_PHASE_COUNT_SHIFT 16
+#define MRJ_PHASE_COUNT_MASK 0x7FFF0000u
+
+/* SHIFTS */
+#define MRJ_SHIFTS_COH_SHIFT 0
+#define MRJ_SHIFTS_COH_MASK 0x0000000Fu
+#define MRJ_SHIFTS_NC_SHIFT 8
+#define MRJ_SHIFTS_NC_MASK 0x00001F00u
+
+/* EXCLUSION */
+#define MRJ_EXCLUSION_PHASE_SHIFT 0
+#define MRJ_EXCLUSION_PHASE_MASK 0x000000FFu
+#define MRJ_EXCLUSION_BIN_SHIFT 8
+#define MRJ_EXCLUSION_BIN_MASK 0x00003F00u
+
+/* THRESH, unsigned with 8 fraction bits */
+#define MRJ_THRESH_PN_SHIFT 0
+#define MRJ_THRESH_PN_MASK 0x0000FFFFu
+#define MRJ_THRESH_12_SHIFT 16
+#define MRJ_THRESH_12_MASK 0xFFFF0000u
+
+/* Code-word limits checked at push */
+#define MRJ_CODE_WORD_MAX 0xC0000000u
+#define MRJ_SCPC_CODE_WORD_MAX 0x60000000u
+
+/* RES_INFO */
+#define MRJ_RES_INFO_TAG_SHIFT 0
+#define MRJ_RES_INFO_TAG_MASK 0x0000FFFFu
+#define MRJ_RES_INFO_STATUS_SHIFT 16
+#define MRJ_RES_INFO_STATUS_MASK 0x00070000u
+#define MRJ_RES_INFO_DETECTED (1u << 20)
+#define MRJ_RES_INFO_SATURATED (1u << 21)
+#define MRJ_RES_INFO_PRESENT (1u << 31)
+
+enum mrj_result_status {
+  MRJ_RESULT_DONE = 0,
+  MRJ_RESULT_ABORTED = 1,
+  MRJ_RESULT_BAD_WINDOW = 2,
+  MRJ_RESULT_NO_CAPTURE = 3
+};
+
+/* RES_PEAKn_VALUE */
+#define MRJ_PEAK_VALUE_SHIFT 0
+#define MRJ_PEAK_VALUE_MASK 0x0000FFFFu
+#define MRJ_PEAK_PRESENT (1u << 31)
+
+/* RES_PEAKn_POS, the bin is two's complement */
+#define MRJ_PEAK_PHASE_SHIFT 0
+#define MRJ_PEAK_PHASE_MASK 0x00007FFFu
+#define MRJ_PEAK_BIN_SHIFT 16
+#define MRJ_PEAK_BIN_MASK 0x007F0000u
+#define MRJ_PEAK_POINT_SHIFT 24
+#define MRJ_PEAK_POINT_MASK 0x7F000000u
+
+#endif
