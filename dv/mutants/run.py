@@ -37,7 +37,11 @@ def run_mutant(row, build, python):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line gone", ""
+        # Edits above the line move it; take the nearest line with the same text
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return row, "line gone", ""
+        number = min(matches, key=lambda candidate: abs(candidate - number))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:

@@ -127,7 +127,8 @@ module mrj_capture
       cap_valid_d = 1'b1;
     end
 
-    if (abort_i) begin
+    // Abort touches the buffer only while a capture runs
+    if (abort_i && cap_busy_q) begin
       cap_busy_d  = 1'b0;
       cap_valid_d = 1'b0;
       wr_d        = 1'b0;

@@ -277,8 +277,12 @@ module mrj_corr_reader
   fft_in_t out_d, out_q;
   logic out_valid_d, out_valid_q;
 
+  // Streams started and not yet ended; padding points wait for one too
+  logic [1:0] streams_d, streams_q;
+  logic       stream_end;
+
   assign point_used = (SegCountW'(point_q) < seg_count_i);
-  assign can_emit = point_used ? sb_valid_q : 1'b1;
+  assign can_emit = (streams_q != '0) && (point_used ? sb_valid_q : 1'b1);
   assign out_load = !out_valid_q || fft_ready_i;
   assign emit = can_emit && out_load;
   assign sb_consume = emit && point_used &&
@@ -298,6 +302,23 @@ module mrj_corr_reader
     point.first     = (point_q == '0);
     point.last      = (point_q == last_point);
     point.pass_last = (branch_q == LastBranch);
+  end
+
+  assign stream_end = emit && (point_q == last_point) && (branch_q == LastBranch);
+
+  always_comb begin
+    streams_d = streams_q + 2'(start_i) - 2'(stream_end);
+    if (clear_i) begin
+      streams_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      streams_q <= '0;
+    end else begin
+      streams_q <= streams_d;
+    end
   end
 
   always_comb begin
@@ -352,9 +373,10 @@ module mrj_corr_reader
   assign release_o = out_valid_q && fft_ready_i && out_q.last && out_q.pass_last && !clear_i;
   assign fetch_busy_o = fetch_q;
   assign idle_o       = !fetch_q && !inflight_q && !land_valid_q && !sb_valid_q &&
-                        (point_q == '0) && (branch_q == '0) && !out_valid_q;
+                        (point_q == '0) && (branch_q == '0) && !out_valid_q && (streams_q == '0);
 
   `MRJ_ASSERT(StartWhenFree, start_i |-> !fetch_q)
+  `MRJ_ASSERT(StreamsBounded, streams_q != 2'd3)
   `MRJ_ASSERT(LandingFree, inflight_q |-> !land_valid_q || land_leave)
   `MRJ_ASSERT(StreamWordInOrder, sb_consume |-> sb_valid_q)
   `MRJ_ASSERT(SegmentsFitFrame, fetch_q |-> 32'(seg_count_i) <= fft_points(fft_size_i))

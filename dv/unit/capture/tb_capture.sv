@@ -275,8 +275,11 @@ module tb_capture;
       end
 
       if (abort_req) begin
+        // Abort invalidates the buffer only while a capture runs
+        if (model_busy) begin
+          model_valid = 1'b0;
+        end
         model_busy = 1'b0;
-        model_valid = 1'b0;
         model_filling = 1'b0;
         pass_active = 1'b0;
         holding = 1'b0;
