@@ -1,0 +1,2 @@
+-f rtl/pnr.f
+-f dv/tb/tb.f

@@ -1,0 +1,2 @@
+-f rtl/product.f
+-f dv/tb/tb.f
