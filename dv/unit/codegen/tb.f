@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/codegen/codegen.f
+dv/unit/codegen/tb_mrj_codegen.sv

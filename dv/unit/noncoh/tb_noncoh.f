@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/noncoh/noncoh.f
+dv/unit/noncoh/tb_noncoh.sv
