@@ -2,8 +2,8 @@
 
 # Simulation: {filelist} {defines} {top} {seed} {plusargs} are filled in by dv/run.py
 SIM_RUN := poppy sim -f {filelist} {defines} --top {top} --seed {seed} {plusargs}
-SIM_RUN_RANDOM := poppy sim -f {filelist} {defines} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module dut {plusargs}
-export SIM_RUN
+SIM_RUN_RANDOM := poppy sim -f {filelist} {defines} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {plusargs}
+export SIM_RUN SIM_RUN_RANDOM
 
 SIM_VERSION = poppy --version
 SYNTH_VERSION = gatesyn --version
