@@ -6,6 +6,10 @@ BUILDS := product pnr formal
 
 include tools/tools.mk
 
+# Verilator runs of the same testbenches, for coverage and the long GPS case
+SIM_RUN_VERILATOR := verilator --binary --assert --timing -Wno-fatal -O3 --build-jobs 4 $(VERILATOR_EXTRA) -Mdir {out}/obj -f {filelist} {defines} --top-module {top} -o sim > {out}/build.log 2>&1 && {out}/obj/sim +verilator+seed+{seed} {plusargs}
+export SIM_RUN_VERILATOR
+
 .PHONY: all lint test test-unit test-model elab synth pnr coverage formal mutants model trials gps-cycles clean
 
 all: lint test elab
@@ -38,7 +42,7 @@ synth:
 	$(SYNTH_RUN)
 
 gps-cycles:
-	$(PYTHON) dv/run.py --build $(BUILD)/long --only 'top_gps_timing*' --manifest dv/tb/tests_long.yaml
+	$(PYTHON) dv/run.py --sim verilator --build $(BUILD)/long --manifest dv/tb/tests_long.yaml
 
 trials:
 	$(PYTHON) dv/model/trials.py

@@ -54,12 +54,18 @@ def run_one(test, seed, sim, build_root, extra_args):
                 return name, False, "prep failed", time.time() - start, log_path
         defines = " ".join(f"+define+{d}" for d in test.get("defines", []))
         plusargs = " ".join(expand(a, values) for a in test.get("plusargs", []))
-        template = os.environ.get("SIM_RUN_VERILATOR" if sim == "verilator" else "SIM_RUN")
+        if sim == "verilator":
+            template = os.environ.get("SIM_RUN_VERILATOR")
+        elif test.get("random_start"):
+            template = os.environ.get("SIM_RUN_RANDOM")
+        else:
+            template = os.environ.get("SIM_RUN")
         if not template:
             return name, False, "no simulator command in the environment", 0.0, log_path
         command = expand(template, {
             "filelist": test["filelist"], "top": test["top"], "seed": seed,
             "defines": defines, "plusargs": plusargs, "out": out, "args": extra_args,
+            "dut": test.get("dut", "dut"),
         })
         log.write(f"# run: {command}\n")
         log.flush()
