@@ -312,7 +312,10 @@ states except where stated.
 than one bit set is refused with ``ERR_FIELD``. The job staging registers
 (0x040 to 0x0A4) reset to 0, read back as written and are not changed by a
 push. The ``RES_*`` registers show the oldest unread result and read 0 when
-the FIFO is empty. Accesses to ``MEMCODE`` and ``RESIDUE`` take wait states.
+the FIFO is empty. Accesses to ``MEMCODE`` and ``RESIDUE`` take wait states,
+and so does a ``CTRL.PUSH`` write (about 13 cycles, up to about 22 while a job
+is being loaded), because the descriptor is written into the queue RAM before
+the access completes.
 
 ``ERR_CODE`` values: 0 none, 1 queue full, 2 invalid field, 3 code step limit,
 4 busy, 5 memory code in use, 6 unmapped, 7 read-only, 8 residue table busy,
@@ -735,7 +738,8 @@ the unit holds no command and no data of a pass.
    * - ctrl
      - noncoh
      - ``blk_valid``, ``blk_ready``, ``blk`` (``blk_cmd_t``)
-     - One a pass, in pass order; noncoh holds two commands
+     - One a pass, in pass order; noncoh holds two commands; the lower guard
+       point is sent as point 0x7F with ``guard_low`` set
    * - noncoh
      - ctrl
      - ``res_valid``, ``res_ready``, ``res`` (``nc_result_t``)
@@ -767,5 +771,9 @@ group's seek and prefills all stages; ``pass.seek`` asks for the seek to chip
 Coherent banks. Branch j sits in lane j mod 8 and row j div 8. Entry
 (j, i) goes to bank (j + i) mod 8 at address 8j + i div 8 with one slot
 (L above 32) and 8j + 4s + i div 8 for slot s with two slots.
+
+Frames. ``first`` and ``last`` mark the first and last point of a frame.
+``pass_last`` is set on every point of the last frame of a pass, so the pass
+ends with the point that has both ``last`` and ``pass_last``.
 
 Noncoherent RAM. Cell (k, p) is in word 32k + p div 2, half p mod 2.
