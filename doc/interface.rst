@@ -298,7 +298,8 @@ states except where stated.
    * - 0x110 + 8n
      - ``RES_PEAKn_POS``
      - RO
-     - [14:0] phase, [22:16] bin (two's complement), [30:24] point
+     - [14:0] phase, [22:16] bin (two's complement), [30:24] point; 0 for an
+       absent peak
    * - 0x800 to 0x9FC
      - ``MEMCODE[i]``
      - RW
@@ -538,7 +539,7 @@ FFT
 The frame of a branch is its L entries followed by N - L zero entries. Its
 exponent e is the smallest count, over all 2N components, of the bits below
 the sign bit that equal the sign bit in an 8-bit two's complement value
-(7 for 0 and -1, 0 for values of magnitude 64 or more). The FFT input is
+(7 for 0 and -1, 1 for -64, and 0 for 64 to 127 and -65 to -127). The FFT input is
 ``a(i) = (x(i) << e) x 128`` in 16-bit components.
 
 The FFT is a radix-2 decimation in frequency of log2 N stages. A stage
@@ -562,7 +563,8 @@ With the noncoherent shift z and ``K = 2e + z``, the power of an output
 ``(X, Y)`` is ``X^2 + Y^2`` rounded as ``(power + 2^(K-1)) >> K`` for K above
 0, and clamped to 65,535. The first pass of a block stores each cell. Later
 passes add to it, clamping the sum to 65,535. Any clamp in the job sets the
-result's saturated flag.
+result's saturated flag: the coherent requantizer, the FFT, the power or the
+accumulation, in any branch and any pass, guard points included.
 
 Kept cells
 ~~~~~~~~~~
@@ -572,8 +574,9 @@ keeps enter the peak list and the noise floor, with these values:
 
 * S below N: bins -S/2 to S/2-1, each with its own value;
 * S = N, points 0 to P-1: every bin. Bin -N/2 takes the minimum of its own
-  value and that of bin -N/2 of the previous point of the group (the lower
-  guard point for point 0) at the same branch;
+  accumulated value and the accumulated (not the resolved) value of bin -N/2
+  of the previous point of the group (the lower guard point for point 0) at
+  the same branch;
 * S = N, lower guard point: no cell;
 * S = N, upper guard point: bin -N/2 only, resolved the same way.
 
