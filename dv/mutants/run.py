@@ -59,10 +59,15 @@ def run_mutant(row, build, python):
          "--build", os.path.join(copy, "build", "tests")],
         cwd=copy, capture_output=True, text=True)
     output = result.stdout + result.stderr
+    # Only a failure seen by the testbench or the simulator is a kill
     if "wall-clock time-out" in output:
         verdict = "time-out"
-    elif result.returncode != 0:
+    elif "no simulator command" in output or "prep failed" in output:
+        verdict = "not run"
+    elif "testbench reported a failure" in output or "exit code" in output:
         verdict = "killed"
+    elif result.returncode != 0:
+        verdict = "not run"
     else:
         verdict = "survived"
     return row, verdict, output.strip().splitlines()[-1] if output.strip() else ""

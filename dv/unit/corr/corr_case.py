@@ -35,8 +35,11 @@ def frame_points(entries, points):
     return exponent, shifted
 
 
-def make_stream(rng, branches, segments, seg_len, gap_rate):
-    """One pass of samples. Each branch follows the sign of I with its own probability."""
+def make_stream(rng, branches, segments, seg_len, gap_rate, anti=False):
+    """One pass of samples. Each branch follows the sign of I with its own probability.
+
+    With anti, odd branches follow the opposite sign, so their sums run negative.
+    """
     follow = [rng.choice([0.5, 0.5, 0.8, 1.0]) for _ in range(branches)]
     silent = rng.random() < 0.2
     samples = []
@@ -49,7 +52,7 @@ def make_stream(rng, branches, segments, seg_len, gap_rate):
         replica = 0
         for k in range(branches):
             if rng.random() < follow[k]:
-                bit = 1 if i < 0 else 0
+                bit = 1 if (i < 0) != (anti and k % 2 == 1) else 0
             else:
                 bit = rng.getrandbits(1)
             replica |= bit << k
@@ -69,6 +72,7 @@ def main():
     parser.add_argument("--ready", type=int, default=70, help="FFT ready percentage")
     parser.add_argument("--gaps", type=float, default=0.1)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--anti", action="store_true", help="odd branches follow the opposite sign")
     args = parser.parse_args()
 
     assert 1 <= args.segments <= args.points
@@ -79,7 +83,7 @@ def main():
     stim_lines = []
     expect_lines = []
     for _ in range(args.passes):
-        samples = make_stream(rng, args.branches, args.segments, args.seg_len, args.gaps)
+        samples = make_stream(rng, args.branches, args.segments, args.seg_len, args.gaps, args.anti)
         for gap, i, q, replica in samples:
             stim_lines.append(f"{gap:x} {i & 0x1F:02x} {q & 0x1F:02x} {replica:x}")
 
