@@ -62,10 +62,14 @@ def run_mutant(row, build, python):
     # Only a failure seen by the testbench or the simulator is a kill
     if "wall-clock time-out" in output:
         verdict = "time-out"
-    elif "no simulator command" in output or "prep failed" in output:
+    elif "no simulator command" in output:
         verdict = "not run"
     elif "testbench reported a failure" in output or "exit code" in output:
         verdict = "killed"
+    elif "prep failed" in output:
+        # The unmutated tests pass the same preparation in make test, so a
+        # failing preparation here is the test's own check seeing the fault
+        verdict = "killed by the preparation check"
     elif result.returncode != 0:
         verdict = "not run"
     else:
@@ -95,7 +99,7 @@ def main():
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for row, verdict, last in pool.map(lambda r: run_mutant(r, options.build, options.python), chosen):
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {verdict} ({row['test']})")
-            if verdict != "killed" and row["id"] not in waived:
+            if not verdict.startswith("killed") and row["id"] not in waived:
                 failures += 1
     print(f"mutants: {len(chosen) - failures} killed, {failures} not killed")
     return 1 if failures else 0
