@@ -10,6 +10,8 @@ module tb_top;
   localparam int unsigned PollInterval = 16;
   localparam logic [12:0] CtrlAddress = 13'h008;
   localparam logic [12:0] StatusAddress = 13'h00C;
+  localparam logic [12:0] ErrCodeAddress = 13'h018;
+  localparam logic [31:0] CtrlPush = 32'h1;
   localparam logic [31:0] CtrlCapture = 32'h8;
   localparam logic [31:0] CtrlAbort = 32'h2;
   localparam logic [31:0] CtrlPop = 32'h10;
@@ -100,8 +102,27 @@ module tb_top;
     end
   end
 
+  // Cycle of the last rising edge of irq_o
+  logic irq_previous = 1'b0;
+  longint unsigned irq_rise_cycle = 0;
+  int unsigned irq_rises = 0;
+
+  always @(posedge clk_i) begin
+    if (irq_o === 1'b1 && irq_previous !== 1'b1) begin
+      irq_rise_cycle = cycle;
+      irq_rises++;
+    end
+    irq_previous = irq_o;
+  end
+
   // APB driver with random idle gaps
+  bit skip_gap = 1'b0;
+
   function automatic int unsigned idle_gap();
+    if (skip_gap) begin
+      skip_gap = 1'b0;
+      return 0;
+    end
     if ($urandom_range(1, 0) == 0) begin
       return 0;
     end
@@ -119,6 +140,8 @@ module tb_top;
   logic [ApbDataW-1:0] request_data = '0;
   logic [3:0] request_strobe = '0;
   logic [2:0] request_prot = '0;
+  longint unsigned done_cycle = 0;
+  longint unsigned push_cycle = 0;
 
   always @(negedge clk_i) begin
     if (apb_active) begin
@@ -183,6 +206,10 @@ module tb_top;
     read_data = prdata_o;
     error = pslverr_o;
     apb_active = 1'b0;
+    done_cycle = cycle;
+    if (write && address == CtrlAddress && data == CtrlPush && strobe == 4'hF && error === 1'b0) begin
+      push_cycle = cycle;
+    end
     if (verbose) begin
       $display("%0d: %s 0x%03h = 0x%08h, pslverr %b", cycle, write ? "write" : "read", address,
                write ? data : read_data, error);
@@ -196,9 +223,12 @@ module tb_top;
                            input logic [3:0] strobe, input logic expect_error);
     logic [ApbDataW-1:0] unused;
     logic error;
+    logic code_error;
 
     apb_transfer(1'b1, address, data, strobe, unused, error);
     if (error !== expect_error) begin
+      apb_transfer(1'b0, ErrCodeAddress, '0, 4'h0, unused, code_error);
+      $display("ERR_CODE after the write: %0d", unused);
       fail($sformatf("write 0x%03h = 0x%08h: pslverr %0d", address, data, error));
     end
   endtask
@@ -520,6 +550,39 @@ module tb_top;
     results_checked++;
   endtask
 
+  // Abort and reset timing relative to the last push
+  localparam longint unsigned IrqLag = 3;
+  longint unsigned job_span = 0;
+  longint unsigned abort_cycle = 0;
+
+  task automatic wait_irq_rise(input longint unsigned after, input longint unsigned limit);
+    apb_park();
+    while (!(irq_rises > 0 && irq_rise_cycle > after)) begin
+      @(posedge clk_i);
+      if (cycle - after > limit) begin
+        fail("no interrupt in time");
+      end
+    end
+  endtask
+
+  // Target cycle of "push n" or "end n": n cycles after the last push or before its span ends
+  function automatic longint unsigned target_cycle(input word_list_t words);
+    longint unsigned offset;
+
+    offset = number_of(words, 2);
+    case (words[1])
+      "push": return push_cycle + offset;
+      "end": begin
+        if (job_span == 0 || offset > job_span) begin
+          fail("no span measured or offset beyond it");
+        end
+        return push_cycle + job_span - offset;
+      end
+      default: fail($sformatf("unknown reference %s", words[1]));
+    endcase
+    return 0;
+  endfunction
+
   // Case interpreter
   task automatic run_command(input word_list_t words);
     string command = words[0];
@@ -535,6 +598,7 @@ module tb_top;
     int spacing_max;
     logic [3:0] strobe;
     logic expect_error;
+    longint unsigned target;
 
     case (command)
       "W": begin
@@ -698,6 +762,120 @@ module tb_top;
       "WATCHDOG": begin
         expect_count(words, 2, 2);
         watchdog_limit = number_of(words, 1);
+      end
+
+      "SPAN": begin
+        expect_count(words, 2, 2);
+        limit = number_of(words, 1);
+        wait_irq_rise(push_cycle, limit);
+        job_span = irq_rise_cycle - push_cycle;
+        $display("job span: %0d cycles from the push to irq_o", job_span);
+      end
+
+      "WAIT_UNTIL": begin
+        expect_count(words, 3, 3);
+        target = target_cycle(words);
+        apb_park();
+        if (cycle > target) begin
+          fail($sformatf("cycle %0d already past the target %0d", cycle, target));
+        end
+        while (cycle < target) begin
+          @(posedge clk_i);
+        end
+      end
+
+      "ABORT_AT": begin
+        expect_count(words, 3, 3);
+        target = target_cycle(words);
+        // The access completes two edges after its setup is requested, back to back at the earliest
+        if (cycle + 2 > target) begin
+          fail($sformatf("cycle %0d too late for an abort in cycle %0d", cycle, target));
+        end
+        while (cycle + 2 < target) begin
+          @(posedge clk_i);
+        end
+        skip_gap = 1'b1;
+        apb_write(CtrlAddress, CtrlAbort, 4'hF, 1'b0);
+        abort_cycle = done_cycle;
+        if (abort_cycle != target) begin
+          fail($sformatf("abort completed in cycle %0d instead of %0d", abort_cycle, target));
+        end
+        if (verbose) begin
+          $display("abort completed in cycle %0d, %0d after the push", abort_cycle,
+                   abort_cycle - push_cycle);
+        end
+      end
+
+      "ABORT_RESULT": begin
+        expect_count(words, 2, 2);
+        limit = number_of(words, 1);
+        apb_park();
+        // A result written before the abort completed counts as in time
+        while (!(irq_rises > 0 && irq_rise_cycle > push_cycle)) begin
+          @(posedge clk_i);
+          if (cycle - abort_cycle > limit + IrqLag) begin
+            fail($sformatf("no result within %0d cycles of the abort", limit));
+          end
+        end
+        if (irq_rise_cycle > abort_cycle) begin
+          $display("result %0d cycles after the abort", irq_rise_cycle - abort_cycle);
+          if (irq_rise_cycle - abort_cycle > limit + IrqLag) begin
+            fail($sformatf("result %0d cycles after the abort", irq_rise_cycle - abort_cycle));
+          end
+        end
+      end
+
+      "CHECK_RESULT_OR_ABORTED": begin
+        expect_count(words, 1, 1);
+        apb_read(ResultFirst, value, error);
+        if (error !== 1'b0 || $isunknown(value)) begin
+          fail($sformatf("RES_INFO read 0x%08h, pslverr %b", value, error));
+        end
+        if (value[18:16] == 3'd1) begin
+          $display("result %0d: aborted", results_checked);
+          data = result_expected[ResultFirst];
+          result_expected.delete();
+          result_mask.delete();
+          result_expected[ResultFirst] = {data[31:19], 3'd1, data[15:0]};
+          result_mask[ResultFirst] = 32'h8007FFFF;
+        end else begin
+          $display("result %0d: not aborted", results_checked);
+        end
+        check_result();
+      end
+
+      "NOGAP": begin
+        expect_count(words, 1, 1);
+        skip_gap = 1'b1;
+      end
+
+      "RESET_EDGE": begin
+        expect_count(words, 3, 3);
+        count = int'(number_of(words, 1));
+        data = 32'(number_of(words, 2));
+        if (count < 1) begin
+          fail("RESET_EDGE needs at least one cycle");
+        end
+        apb_park();
+        stream_stop();
+        rst_ni <= 1'b0;
+        repeat (count) begin
+          @(posedge clk_i);
+        end
+        // rst_ni rises on the next falling edge, together with the next transfer's setup
+        fork
+          begin
+            @(negedge clk_i);
+            rst_ni <= 1'b1;
+            if (data[0]) begin
+              sample_valid_i <= 1'b1;
+              sample_i <= SampleW'($urandom);
+              @(negedge clk_i);
+              sample_valid_i <= 1'b0;
+            end
+          end
+        join_none
+        skip_gap = 1'b1;
       end
 
       "PRINT": begin
