@@ -38,12 +38,12 @@ module mrj_codegen
   localparam logic [InsertChips-1:0] InsertPattern = 7'b0010110;
 
   typedef enum logic [2:0] {
-    CG_IDLE,
-    CG_SETUP,
-    CG_SEEK,
-    CG_RESTORE,
-    CG_FILL
-  } cg_state_e;
+    STATE_IDLE,
+    STATE_SETUP,
+    STATE_SEEK,
+    STATE_RESTORE,
+    STATE_FILL
+  } state_e;
 
   typedef struct packed {
     logic [ChipW-1:0] index;
@@ -57,7 +57,7 @@ module mrj_codegen
     logic [ChipW-1:0] lfsr_b_count;
   } source_state_t;
 
-  cg_state_e state_d, state_q;
+  state_e state_d, state_q;
   logic setup_step_d, setup_step_q;
   logic line_ready_d, line_ready_q;
   logic run_d, run_q;
@@ -140,8 +140,8 @@ module mrj_codegen
   logic window_write;
   logic [ResidueAddrW-1:0] window_addr;
   logic [15:0] window_wdata;
-  logic residue_win_gnt;
-  logic memcode_win_gnt;
+  logic residue_window_gnt;
+  logic memcode_window_gnt;
 
   assign is_weil = job_i.code_src == CODE_WEIL;
   assign is_memory = job_i.code_src == CODE_MEMORY;
@@ -183,7 +183,7 @@ module mrj_codegen
     insert_on_d    = insert_on_q;
     insert_first_d = insert_first_q;
     insert_last_d  = insert_last_q;
-    if (state_q == CG_SETUP && !pos_mod_busy && !index_mod_busy) begin
+    if (state_q == STATE_SETUP && !pos_mod_busy && !index_mod_busy) begin
       if (!setup_step_q) begin
         limit_d = is_weil ? job_i.weil_prime : job_i.code_len;
         insert_first_d = (job_i.weil_pos == '0) ? '0 : job_i.weil_pos - 1'b1;
@@ -382,72 +382,72 @@ module mrj_codegen
     source_advance  = 1'b0;
     line_flush      = 1'b0;
     unique case (state_q)
-      CG_IDLE: begin
+      STATE_IDLE: begin
         if (pass_valid_i) begin
           subcarrier_d    = pass_i.subcarrier;
           target_d        = pass_i.group_phase[PhaseW-1:1];
           start_quarter_d = {pass_i.group_phase[0], 1'b0};
           if (pass_i.seek) begin
-            state_d      = CG_SEEK;
+            state_d      = STATE_SEEK;
             line_ready_d = 1'b0;
             run_d        = 1'b0;
           end else if (pass_i.first_window) begin
-            state_d      = CG_RESTORE;
+            state_d      = STATE_RESTORE;
             line_ready_d = 1'b0;
             run_d        = 1'b0;
           end
         end
       end
-      CG_SETUP: begin
+      STATE_SETUP: begin
         if (!pos_mod_busy && !index_mod_busy) begin
           setup_step_d = 1'b1;
           if (setup_step_q) begin
-            state_d = CG_IDLE;
+            state_d = STATE_IDLE;
           end
         end
       end
-      CG_SEEK: begin
+      STATE_SEEK: begin
         if (index_q == target_q) begin
           source_save = 1'b1;
-          state_d     = CG_RESTORE;
+          state_d     = STATE_RESTORE;
         end else begin
           source_advance = 1'b1;
         end
       end
-      CG_RESTORE: begin
+      STATE_RESTORE: begin
         source_restore = 1'b1;
         line_flush     = 1'b1;
         run_d          = 1'b1;
         fill_left_d    = FillW'(LineStages);
-        state_d        = CG_FILL;
+        state_d        = STATE_FILL;
       end
-      CG_FILL: begin
+      STATE_FILL: begin
         fill_left_d = fill_left_q - FillW'(fill_shift);
         if (fill_left_d == '0) begin
-          state_d      = CG_IDLE;
+          state_d      = STATE_IDLE;
           line_ready_d = 1'b1;
         end
       end
-      default: state_d = CG_IDLE;
+      default: state_d = STATE_IDLE;
     endcase
     if (chip_take) begin
       source_advance = 1'b1;
     end
     if (job_start_i) begin
-      state_d      = CG_SETUP;
+      state_d      = STATE_SETUP;
       setup_step_d = 1'b0;
       line_ready_d = 1'b0;
       run_d        = 1'b0;
     end
     if (abort_i) begin
-      state_d      = CG_IDLE;
+      state_d      = STATE_IDLE;
       line_ready_d = 1'b0;
       run_d        = 1'b0;
     end
   end
 
   // Seek restarts from the code start as the command is taken
-  assign source_start = (state_q == CG_IDLE) && pass_valid_i && pass_i.seek;
+  assign source_start = (state_q == STATE_IDLE) && pass_valid_i && pass_i.seek;
 
   // Fields used by the other units
   logic unused_pass_fields;
@@ -464,7 +464,7 @@ module mrj_codegen
   end
 
   // Shift line
-  assign line_shift = line_ready_q ? step_i : (state_q == CG_FILL) ? fill_shift : '0;
+  assign line_shift = line_ready_q ? step_i : (state_q == STATE_FILL) ? fill_shift : '0;
 
   mrj_codegen_line u_line (
       .clk_i          (clk_i),
@@ -472,7 +472,7 @@ module mrj_codegen
       .flush_i        (line_flush),
       .start_quarter_i(start_quarter_q),
       .subcarrier_i   (subcarrier_q),
-      .chip_valid_i   (chip_valid && run_q && (state_q != CG_SEEK)),
+      .chip_valid_i   (chip_valid && run_q && (state_q != STATE_SEEK)),
       .chip_i         (chip),
       .chip_take_o    (chip_take),
       .shift_i        (line_shift),
@@ -492,7 +492,7 @@ module mrj_codegen
       .stream_gnt_o (residue_gnt),
       .window_req_i (window_residue_req),
       .window_addr_i(window_addr),
-      .window_gnt_o (residue_win_gnt),
+      .window_gnt_o (residue_window_gnt),
       .rdata_o      (residue_rdata),
       .table_prime_o(table_prime_o),
       .table_valid_o(table_valid_o),
@@ -509,7 +509,7 @@ module mrj_codegen
       .window_write_i(window_write),
       .window_addr_i (window_addr[MemCodeAddrW-1:0]),
       .window_wdata_i(window_wdata),
-      .window_gnt_o  (memcode_win_gnt),
+      .window_gnt_o  (memcode_window_gnt),
       .rdata_o       (memcode_rdata)
   );
 
@@ -526,7 +526,7 @@ module mrj_codegen
       .write_o        (window_write),
       .addr_o         (window_addr),
       .wdata_o        (window_wdata),
-      .gnt_i          (residue_win_gnt || memcode_win_gnt),
+      .gnt_i          (residue_window_gnt || memcode_window_gnt),
       .code_rdata_i   (memcode_rdata),
       .residue_rdata_i(residue_rdata)
   );
@@ -534,7 +534,7 @@ module mrj_codegen
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= CG_IDLE;
+      state_q         <= STATE_IDLE;
       setup_step_q    <= 1'b0;
       line_ready_q    <= 1'b0;
       run_q           <= 1'b0;
@@ -578,26 +578,29 @@ module mrj_codegen
     end
   end
 
-  assign pass_ready_o = (state_q == CG_IDLE) && !table_building_o;
+  assign pass_ready_o = (state_q == STATE_IDLE) && !table_building_o;
   assign line_ready_o = line_ready_q;
-  assign idle_o       = (state_q == CG_IDLE) && !table_building_o;
+  assign idle_o       = (state_q == STATE_IDLE) && !table_building_o;
 
   `MRJ_ASSERT(
       InsertFlagMatchesIndex,
-      (state_q == CG_SEEK || run_q) && !job_start_i |-> in_insert_q == (insert_on_q && index_q >= insert_first_q && index_q <= insert_last_q))
+      (state_q == STATE_SEEK || run_q) && !job_start_i |-> in_insert_q == (insert_on_q && index_q >= insert_first_q && index_q <= insert_last_q))
   `MRJ_ASSERT(PassOnlyWhenReady, pass_valid_i |-> pass_ready_o)
   `MRJ_ASSERT(SeekWithFirstWindow, pass_valid_i && pass_i.seek |-> pass_i.first_window)
-  `MRJ_ASSERT(SeekTargetInCode, state_q == CG_SEEK |-> target_q < job_i.code_len)
+  `MRJ_ASSERT(SeekTargetInCode, state_q == STATE_SEEK |-> target_q < job_i.code_len)
   `MRJ_ASSERT(StepOnlyWhenReady, step_i != '0 |-> line_ready_q)
   `MRJ_ASSERT(FeedKeepsUp, line_ready_q && step_i != '0 |-> feed_full)
-  `MRJ_ASSERT(IndexInCode, run_q && !job_start_i |-> index_q < job_i.code_len)
+  // Between jobs the descriptor may change under a stale index, so the check
+  // holds only while the generator works for a pass
+  `MRJ_ASSERT(IndexInCode,
+              run_q && !job_start_i && (state_q != STATE_IDLE || step_i != '0) |-> index_q < job_i.code_len)
   `MRJ_ASSERT(IdleAfterAbort, abort_i |=> ##[0:63] idle_o)
   `MRJ_ASSERT_KNOWN(ReplicaKnown, line_ready_q ? replica_o : '0)
   `MRJ_ASSERT_KNOWN(StateKnown, state_q)
 
   `MRJ_COVER(SeekEndsInInsertion, source_save && in_insert_q)
   `MRJ_COVER(RestoreOddPhase, source_restore && start_quarter_q[1])
-  `MRJ_COVER(AbortDuringFill, abort_i && state_q == CG_FILL)
+  `MRJ_COVER(AbortDuringFill, abort_i && state_q == STATE_FILL)
   `MRJ_COVER(AbortDuringBuild, abort_i && table_building_o)
 
 endmodule

@@ -27,27 +27,27 @@ module mrj_codegen_window
 );
 
   typedef enum logic [1:0] {
-    WIN_IDLE,
-    WIN_ACCESS,
-    WIN_WAIT
-  } win_state_e;
+    WINDOW_IDLE,
+    WINDOW_ACCESS,
+    WINDOW_WAIT
+  } state_e;
 
   typedef struct packed {
     logic valid;
     logic upper;
-  } win_beat_t;
+  } beat_t;
 
-  win_state_e state_d, state_q;
+  state_e state_d, state_q;
   mem_req_t req_d, req_q;
   logic upper_d, upper_q;
-  win_beat_t issued_d, issued_q;
-  win_beat_t arrived_q;
+  beat_t issued_d, issued_q;
+  beat_t arrived_q;
   logic [31:0] rdata_d, rdata_q;
   logic rsp_d, rsp_q;
   logic [15:0] beat_rdata;
 
-  assign code_req_o    = (state_q == WIN_ACCESS) && (req_q.sel == MEM_CODE);
-  assign residue_req_o = (state_q == WIN_ACCESS) && (req_q.sel == MEM_RESIDUE);
+  assign code_req_o    = (state_q == WINDOW_ACCESS) && (req_q.sel == MEM_CODE);
+  assign residue_req_o = (state_q == WINDOW_ACCESS) && (req_q.sel == MEM_RESIDUE);
   assign write_o       = req_q.write;
   assign addr_o        = {req_q.word, upper_q};
   assign wdata_o       = upper_q ? req_q.wdata[31:16] : req_q.wdata[15:0];
@@ -61,28 +61,28 @@ module mrj_codegen_window
     rdata_d  = rdata_q;
     rsp_d    = 1'b0;
     unique case (state_q)
-      WIN_IDLE: begin
+      WINDOW_IDLE: begin
         if (mem_req_valid_i) begin
-          state_d = WIN_ACCESS;
+          state_d = WINDOW_ACCESS;
           req_d   = mem_req_i;
           upper_d = 1'b0;
         end
       end
-      WIN_ACCESS: begin
+      WINDOW_ACCESS: begin
         if (gnt_i) begin
           issued_d = '{valid: 1'b1, upper: upper_q};
           upper_d  = 1'b1;
           if (upper_q) begin
-            state_d = WIN_WAIT;
+            state_d = WINDOW_WAIT;
           end
         end
       end
-      WIN_WAIT: begin
+      WINDOW_WAIT: begin
         if (rsp_q) begin
-          state_d = WIN_IDLE;
+          state_d = WINDOW_IDLE;
         end
       end
-      default: state_d = WIN_IDLE;
+      default: state_d = WINDOW_IDLE;
     endcase
 
     // Read data comes two cycles after each grant
@@ -98,7 +98,7 @@ module mrj_codegen_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= WIN_IDLE;
+      state_q   <= WINDOW_IDLE;
       req_q     <= '0;
       upper_q   <= 1'b0;
       issued_q  <= '0;
@@ -116,7 +116,7 @@ module mrj_codegen_window
     end
   end
 
-  assign mem_req_ready_o = state_q == WIN_IDLE;
+  assign mem_req_ready_o = state_q == WINDOW_IDLE;
   assign mem_rsp_valid_o = rsp_q;
   assign mem_rsp_rdata_o = rdata_q;
 
@@ -124,7 +124,7 @@ module mrj_codegen_window
   `MRJ_ASSERT(CodeWordInRange, code_req_o |-> req_q.word < 9'(MemCodeChips / 32))
   `MRJ_ASSERT(NoResidueWrite, residue_req_o |-> !req_q.write)
   `MRJ_ASSERT(GrantOnlyOnRequest, gnt_i |-> code_req_o || residue_req_o)
-  `MRJ_ASSERT(OneResponseAWait, rsp_q |-> state_q == WIN_WAIT)
+  `MRJ_ASSERT(OneResponseAWait, rsp_q |-> state_q == WINDOW_WAIT)
   `MRJ_ASSERT_KNOWN(ReqValidKnown, mem_req_valid_i)
 
 endmodule
