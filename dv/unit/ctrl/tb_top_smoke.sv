@@ -186,7 +186,10 @@ module tb_top_smoke;
 
   // Wait for IRQ_STATUS.RESULT through irq_o and return the cycles it took
   task automatic wait_result(input int unsigned limit, output int unsigned waited);
-    waited = 0;
+    // irq_o follows IRQ_STATUS one cycle late, so a bit cleared just before
+    // is still seen for a cycle
+    repeat (2) @(negedge clk);
+    waited = 2;
     while (irq !== 1'b1) begin
       @(negedge clk);
       waited++;
