@@ -36,9 +36,11 @@ def run_mutant(row, build, python):
     with open(path) as handle:
         lines = handle.readlines()
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # Edits above the line move it; take the nearest line with the same text
-        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    old = " ".join(row["old"].split())
+    if number > len(lines) or " ".join(lines[number - 1].split()) != old:
+        # Edits above the line move it, and formatting may realign it; take the
+        # nearest line with the same words
+        matches = [i + 1 for i, text in enumerate(lines) if " ".join(text.split()) == old]
         if not matches:
             return row, "line gone", ""
         number = min(matches, key=lambda candidate: abs(candidate - number))
