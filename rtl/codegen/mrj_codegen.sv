@@ -592,8 +592,9 @@ module mrj_codegen
   `MRJ_ASSERT(FeedKeepsUp, line_ready_q && step_i != '0 |-> feed_full)
   // Between jobs the descriptor may change under a stale index, so the check
   // holds only while the generator works for a pass
-  `MRJ_ASSERT(IndexInCode,
-              run_q && !job_start_i && (state_q != STATE_IDLE || step_i != '0) |-> index_q < job_i.code_len)
+  `MRJ_ASSERT(
+      IndexInCode,
+      run_q && !job_start_i && (state_q != STATE_IDLE || step_i != '0) |-> index_q < job_i.code_len)
   `MRJ_ASSERT(IdleAfterAbort, abort_i |=> ##[0:63] idle_o)
   `MRJ_ASSERT_KNOWN(ReplicaKnown, line_ready_q ? replica_o : '0)
   `MRJ_ASSERT_KNOWN(StateKnown, state_q)

@@ -177,28 +177,26 @@ package mrj_pkg;
   } pass_cmd_t;
 
   // Back-end slot command (corr reader)
-  typedef struct packed {
-    logic last_of_job;
-  } slot_cmd_t;
+  typedef struct packed {logic last_of_job;} slot_cmd_t;
 
   // Back-end block command (noncoh), one per pass
   typedef struct packed {
-    logic                   first_pass;
-    logic                   last_pass;
-    logic                   last_block;
-    logic                   guard_low;
-    logic                   guard_high;
-    logic [PointW-1:0]      point;
-    logic [PhaseW-1:0]      group_phase;
+    logic                    first_pass;
+    logic                    last_pass;
+    logic                    last_block;
+    logic                    guard_low;
+    logic                    guard_high;
+    logic [PointW-1:0]       point;
+    logic [PhaseW-1:0]       group_phase;
     logic [BranchCountW-1:0] valid_branches;
   } blk_cmd_t;
 
   // Replayed sample, capture to wipeoff
   typedef struct packed {
-    logic               valid;
+    logic                       valid;
     logic [SampleW-1:0] sample;
-    logic               seg_last;
-    logic               pass_last;
+    logic                       seg_last;
+    logic                       pass_last;
   } rep_t;
 
   // Mixed sample, wipeoff to corr
@@ -233,11 +231,11 @@ package mrj_pkg;
   } fft_out_t;
 
   typedef struct packed {
-    logic                valid;
-    logic [CellW-1:0]    value;
-    logic [PointW-1:0]   point;
+    logic                   valid;
+    logic [CellW-1:0]       value;
+    logic [PointW-1:0]      point;
     logic signed [BinW-1:0] bin;
-    logic [PhaseW-1:0]   phase;
+    logic [PhaseW-1:0]      phase;
   } peak_t;
 
   // Noncoh to ctrl at job end
@@ -257,11 +255,11 @@ package mrj_pkg;
 
   // Capture status, capture to ctrl
   typedef struct packed {
-    logic                busy;
-    logic                valid;
-    logic [CapLenW-1:0]  length;
-    logic [31:0]         time_tag;
-    logic [31:0]         sample_count;
+    logic               busy;
+    logic               valid;
+    logic [CapLenW-1:0] length;
+    logic [31:0]        time_tag;
+    logic [31:0]        sample_count;
   } cap_status_t;
 
   // APB window access to the code memories, ctrl to codegen
@@ -271,9 +269,9 @@ package mrj_pkg;
   } mem_sel_e;
 
   typedef struct packed {
-    mem_sel_e   sel;
-    logic       write;
-    logic [8:0] word;
+    mem_sel_e    sel;
+    logic        write;
+    logic [8:0]  word;
     logic [31:0] wdata;
   } mem_req_t;
 

@@ -279,7 +279,7 @@ module mrj_corr_reader
 
   // Streams started and not yet ended; padding points wait for one too
   logic [1:0] streams_d, streams_q;
-  logic       stream_end;
+  logic stream_end;
 
   assign point_used = (SegCountW'(point_q) < seg_count_i);
   assign can_emit = (streams_q != '0) && (point_used ? sb_valid_q : 1'b1);

@@ -12,27 +12,27 @@
 module mrj_ctrl_queue
   import mrj_pkg::*;
 #(
-  localparam int unsigned WindowLenW = 19,
-  localparam int unsigned WindowEndW = 28
+    localparam int unsigned WindowLenW = 19,
+    localparam int unsigned WindowEndW = 28
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  job_desc_t                  stage_i,
-  input  logic                       push_start_i,
-  output logic                       push_done_o,
-  output err_e                       push_err_o,
-  input  logic                       flush_i,
-  output logic      [           3:0] flushed_o,
-  input  logic                       load_i,
-  output logic                       load_ready_o,
-  output logic                       load_done_o,
-  output logic                       load_busy_o,
-  output code_src_e                  head_src_o,
-  output logic                       mem_used_o,
-  output logic      [           3:0] count_o,
-  output job_desc_t                  job_o,
-  output logic      [WindowLenW-1:0] window_len_o,
-  output logic      [WindowEndW-1:0] window_end_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  job_desc_t                  stage_i,
+    input  logic                       push_start_i,
+    output logic                       push_done_o,
+    output err_e                       push_err_o,
+    input  logic                       flush_i,
+    output logic      [           3:0] flushed_o,
+    input  logic                       load_i,
+    output logic                       load_ready_o,
+    output logic                       load_done_o,
+    output logic                       load_busy_o,
+    output code_src_e                  head_src_o,
+    output logic                       mem_used_o,
+    output logic      [           3:0] count_o,
+    output job_desc_t                  job_o,
+    output logic      [WindowLenW-1:0] window_len_o,
+    output logic      [WindowEndW-1:0] window_end_o
 );
 
   localparam int unsigned EntryWords = 8;
@@ -385,11 +385,11 @@ module mrj_ctrl_queue
   entry_t                             job_entry;
 
   assign stage_entry = '{
-      pad: '0,
-      window_end: window_end_q,
-      window_len: window_len_q,
-      desc: stage_i
-    };
+          pad: '0,
+          window_end: window_end_q,
+          window_len: window_len_q,
+          desc: stage_i
+      };
   assign stage_words = stage_entry;
 
   assign ram_we = (push_state_q == PUSH_WRITE);
@@ -398,17 +398,17 @@ module mrj_ctrl_queue
   assign ram_wdata = stage_words[write_word_q];
 
   mrj_ram_sp_mask #(
-    .Words(QueueDepth * EntryWords),
-    .Width(WordW)
+      .Words(QueueDepth * EntryWords),
+      .Width(WordW)
   ) u_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (ram_req),
-    .we_i   (ram_we),
-    .addr_i (ram_addr),
-    .wdata_i(ram_wdata),
-    .bmask_i({WordW{1'b1}}),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .bmask_i({WordW{1'b1}}),
+      .rdata_o(ram_rdata)
   );
 
   // Read data goes straight into the word register. The register is reset

@@ -14,45 +14,45 @@
 module mrj_ctrl_regs
   import mrj_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       psel_i,
-  input  logic                       penable_i,
-  input  logic                       pwrite_i,
-  input  logic        [ApbAddrW-1:0] paddr_i,
-  input  logic        [ApbDataW-1:0] pwdata_i,
-  input  logic        [         3:0] pstrb_i,
-  output logic                       pready_o,
-  output logic        [ApbDataW-1:0] prdata_o,
-  output logic                       pslverr_o,
-  output logic                       irq_o,
-  output job_desc_t                  stage_o,
-  output logic                       push_start_o,
-  input  logic                       push_done_i,
-  input  err_e                       push_err_i,
-  output logic                       flush_o,
-  input  logic        [         3:0] flushed_i,
-  output logic                       abort_o,
-  output logic                       pop_o,
-  output logic                       cap_start_o,
-  output logic        [ CapLenW-1:0] cap_len_o,
-  output logic                       hold_start_o,
-  input  logic        [         3:0] queue_count_i,
-  input  logic        [         2:0] result_count_i,
-  input  logic                       job_running_i,
-  input  logic                       mem_used_i,
-  input  logic                       weil_running_i,
-  input  logic                       result_write_i,
-  input  result_t                    result_i,
-  input  cap_status_t                cap_status_i,
-  input  logic        [   ChipW-1:0] table_prime_i,
-  input  logic                       table_valid_i,
-  input  logic                       table_building_i,
-  output logic                       mem_req_valid_o,
-  input  logic                       mem_req_ready_i,
-  output mem_req_t                   mem_req_o,
-  input  logic                       mem_rsp_valid_i,
-  input  logic        [        31:0] mem_rsp_rdata_i
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       psel_i,
+    input  logic                       penable_i,
+    input  logic                       pwrite_i,
+    input  logic        [ApbAddrW-1:0] paddr_i,
+    input  logic        [ApbDataW-1:0] pwdata_i,
+    input  logic        [         3:0] pstrb_i,
+    output logic                       pready_o,
+    output logic        [ApbDataW-1:0] prdata_o,
+    output logic                       pslverr_o,
+    output logic                       irq_o,
+    output job_desc_t                  stage_o,
+    output logic                       push_start_o,
+    input  logic                       push_done_i,
+    input  err_e                       push_err_i,
+    output logic                       flush_o,
+    input  logic        [         3:0] flushed_i,
+    output logic                       abort_o,
+    output logic                       pop_o,
+    output logic                       cap_start_o,
+    output logic        [ CapLenW-1:0] cap_len_o,
+    output logic                       hold_start_o,
+    input  logic        [         3:0] queue_count_i,
+    input  logic        [         2:0] result_count_i,
+    input  logic                       job_running_i,
+    input  logic                       mem_used_i,
+    input  logic                       weil_running_i,
+    input  logic                       result_write_i,
+    input  result_t                    result_i,
+    input  cap_status_t                cap_status_i,
+    input  logic        [   ChipW-1:0] table_prime_i,
+    input  logic                       table_valid_i,
+    input  logic                       table_building_i,
+    output logic                       mem_req_valid_o,
+    input  logic                       mem_req_ready_i,
+    output mem_req_t                   mem_req_o,
+    input  logic                       mem_rsp_valid_i,
+    input  logic        [        31:0] mem_rsp_rdata_i
 );
 
   localparam int unsigned WordAddrW = ApbAddrW - 2;
@@ -99,32 +99,32 @@ module mrj_ctrl_regs
   localparam int unsigned IrqW = 3;
 
   localparam logic [31:0] StageMask[NumStage] = '{
-    32'h0000_FFFF,  // JOB_TAG
-    32'h0000_003F,  // JOB_MODE
-    32'h0000_3FFF,  // CODE_LEN
-    32'h0000_3FFF,  // LFSR_A_TAPS
-    32'h0000_3FFF,  // LFSR_A_INIT
-    32'h0000_3FFF,  // LFSR_A_OUT
-    32'h0000_3FFF,  // LFSR_A_SHORT
-    32'h0000_3FFF,  // LFSR_B_TAPS
-    32'h0000_3FFF,  // LFSR_B_INIT
-    32'h0000_3FFF,  // LFSR_B_OUT
-    32'h0000_3FFF,  // LFSR_B_SHORT
-    32'h0000_3FFF,  // WEIL_PRIME
-    32'h0000_3FFF,  // WEIL_INDEX
-    32'h0000_3FFF,  // WEIL_POS
-    32'h037F_1FFF,  // SEGMENTS
-    32'h0000_00FF,  // REPEATS
-    32'h0000_FFFF,  // WINDOW_OFFSET
-    32'hFFFF_FFFF,  // CARR_START
-    32'hFFFF_FFFF,  // CARR_STEP
-    32'hFFFF_FFFF,  // CODE_START
-    32'hFFFF_FFFF,  // CODE_STEP
-    32'h0000_7F7F,  // FREQ
-    32'h7FFF_7FFF,  // PHASE
-    32'h0000_1F0F,  // SHIFTS
-    32'h0000_3FFF,  // EXCLUSION
-    32'hFFFF_FFFF  // THRESH
+      32'h0000_FFFF,  // JOB_TAG
+      32'h0000_003F,  // JOB_MODE
+      32'h0000_3FFF,  // CODE_LEN
+      32'h0000_3FFF,  // LFSR_A_TAPS
+      32'h0000_3FFF,  // LFSR_A_INIT
+      32'h0000_3FFF,  // LFSR_A_OUT
+      32'h0000_3FFF,  // LFSR_A_SHORT
+      32'h0000_3FFF,  // LFSR_B_TAPS
+      32'h0000_3FFF,  // LFSR_B_INIT
+      32'h0000_3FFF,  // LFSR_B_OUT
+      32'h0000_3FFF,  // LFSR_B_SHORT
+      32'h0000_3FFF,  // WEIL_PRIME
+      32'h0000_3FFF,  // WEIL_INDEX
+      32'h0000_3FFF,  // WEIL_POS
+      32'h037F_1FFF,  // SEGMENTS
+      32'h0000_00FF,  // REPEATS
+      32'h0000_FFFF,  // WINDOW_OFFSET
+      32'hFFFF_FFFF,  // CARR_START
+      32'hFFFF_FFFF,  // CARR_STEP
+      32'hFFFF_FFFF,  // CODE_START
+      32'hFFFF_FFFF,  // CODE_STEP
+      32'h0000_7F7F,  // FREQ
+      32'h7FFF_7FFF,  // PHASE
+      32'h0000_1F0F,  // SHIFTS
+      32'h0000_3FFF,  // EXCLUSION
+      32'hFFFF_FFFF  // THRESH
   };
 
   typedef enum logic [2:0] {
@@ -465,11 +465,11 @@ module mrj_ctrl_regs
 
   assign mem_req_valid_o = (state_q == APB_MEM_READ) || (state_q == APB_MEM_WRITE);
   assign mem_req_o = '{
-      sel: mem_sel_q,
-      write: (state_q == APB_MEM_WRITE),
-      word: mem_word_q,
-      wdata: wdata_q
-    };
+          sel: mem_sel_q,
+          write: (state_q == APB_MEM_WRITE),
+          word: mem_word_q,
+          wdata: wdata_q
+      };
 
   // Register writes
   logic write_reg;
@@ -526,47 +526,47 @@ module mrj_ctrl_regs
 
   // Staged descriptor
   assign stage_o = '{
-      tag: stage_q[0][15:0],
-      code_src: code_src_e'(stage_q[1][1:0]),
-      subcarrier: subcarrier_e'(stage_q[1][3:2]),
-      scpc: stage_q[1][4],
-      weil_mode: weil_mode_e'(stage_q[1][5]),
-      code_len: stage_q[2][ChipW-1:0],
-      lfsr_a: '{
-        taps: stage_q[3][ChipW-1:0],
-        init: stage_q[4][ChipW-1:0],
-        out_mask: stage_q[5][ChipW-1:0],
-        short_len: stage_q[6][ChipW-1:0]
-      },
-      lfsr_b: '{
-        taps: stage_q[7][ChipW-1:0],
-        init: stage_q[8][ChipW-1:0],
-        out_mask: stage_q[9][ChipW-1:0],
-        short_len: stage_q[10][ChipW-1:0]
-      },
-      weil_prime: stage_q[11][ChipW-1:0],
-      weil_index: stage_q[12][ChipW-1:0],
-      weil_pos: stage_q[13][ChipW-1:0],
-      seg_len: stage_q[14][SegLenW-1:0],
-      seg_count: stage_q[14][16+:SegCountW],
-      fft_size: fft_size_e'(stage_q[14][25:24]),
-      repeats: stage_q[15][RepeatW-1:0],
-      window_offset: stage_q[16][15:0],
-      carr_start: stage_q[17],
-      carr_step: stage_q[18],
-      code_start: stage_q[19],
-      code_step: stage_q[20],
-      freq_count: stage_q[21][PointW-1:0],
-      freq_step_bins: stage_q[21][8+:PointW],
-      phase_start: stage_q[22][PhaseW-1:0],
-      phase_count: stage_q[22][16+:PhaseW],
-      coh_shift: stage_q[23][3:0],
-      nc_shift: stage_q[23][12:8],
-      excl_phase: stage_q[24][7:0],
-      excl_bin: stage_q[24][13:8],
-      thresh_pn: stage_q[25][15:0],
-      thresh_12: stage_q[25][31:16]
-    };
+          tag: stage_q[0][15:0],
+          code_src: code_src_e'(stage_q[1][1:0]),
+          subcarrier: subcarrier_e'(stage_q[1][3:2]),
+          scpc: stage_q[1][4],
+          weil_mode: weil_mode_e'(stage_q[1][5]),
+          code_len: stage_q[2][ChipW-1:0],
+          lfsr_a: '{
+              taps: stage_q[3][ChipW-1:0],
+              init: stage_q[4][ChipW-1:0],
+              out_mask: stage_q[5][ChipW-1:0],
+              short_len: stage_q[6][ChipW-1:0]
+          },
+          lfsr_b: '{
+              taps: stage_q[7][ChipW-1:0],
+              init: stage_q[8][ChipW-1:0],
+              out_mask: stage_q[9][ChipW-1:0],
+              short_len: stage_q[10][ChipW-1:0]
+          },
+          weil_prime: stage_q[11][ChipW-1:0],
+          weil_index: stage_q[12][ChipW-1:0],
+          weil_pos: stage_q[13][ChipW-1:0],
+          seg_len: stage_q[14][SegLenW-1:0],
+          seg_count: stage_q[14][16+:SegCountW],
+          fft_size: fft_size_e'(stage_q[14][25:24]),
+          repeats: stage_q[15][RepeatW-1:0],
+          window_offset: stage_q[16][15:0],
+          carr_start: stage_q[17],
+          carr_step: stage_q[18],
+          code_start: stage_q[19],
+          code_step: stage_q[20],
+          freq_count: stage_q[21][PointW-1:0],
+          freq_step_bins: stage_q[21][8+:PointW],
+          phase_start: stage_q[22][PhaseW-1:0],
+          phase_count: stage_q[22][16+:PhaseW],
+          coh_shift: stage_q[23][3:0],
+          nc_shift: stage_q[23][12:8],
+          excl_phase: stage_q[24][7:0],
+          excl_bin: stage_q[24][13:8],
+          thresh_pn: stage_q[25][15:0],
+          thresh_12: stage_q[25][31:16]
+      };
 
   `MRJ_ASSERT(AccessPhaseAtDone, done |-> psel_i && penable_i)
   `MRJ_ASSERT(AddrStableInTransfer, state_q != APB_IDLE |-> $stable(paddr_i) && $stable(pwrite_i))

@@ -12,44 +12,44 @@
 module mrj_ctrl_seq
   import mrj_pkg::*;
 #(
-  parameter int unsigned WindowLenW = 19,
-  parameter int unsigned WindowEndW = 28
+    parameter int unsigned WindowLenW = 19,
+    parameter int unsigned WindowEndW = 28
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  job_desc_t                    job_i,
-  input  logic        [WindowLenW-1:0] window_len_i,
-  input  logic        [WindowEndW-1:0] window_end_i,
-  input  logic        [           3:0] queue_count_i,
-  input  logic                         load_ready_i,
-  input  logic                         load_busy_i,
-  input  logic                         load_done_i,
-  input  code_src_e                    head_src_i,
-  output logic                         load_o,
-  input  logic                         hold_start_i,
-  input  logic                         abort_cmd_i,
-  input  cap_status_t                  cap_status_i,
-  input  logic                         result_full_i,
-  output logic                         result_write_o,
-  output result_t                      result_o,
-  output logic                         job_start_o,
-  output logic                         abort_o,
-  output logic                         job_running_o,
-  output logic                         mem_running_o,
-  output logic                         weil_running_o,
-  output logic                         pass_valid_o,
-  input  logic                         pass_ready_i,
-  output pass_cmd_t                    pass_o,
-  output logic                         rd_cmd_valid_o,
-  input  logic                         rd_cmd_ready_i,
-  output slot_cmd_t                    rd_cmd_o,
-  output logic                         blk_valid_o,
-  input  logic                         blk_ready_i,
-  output blk_cmd_t                     blk_o,
-  input  logic                         res_valid_i,
-  output logic                         res_ready_o,
-  input  nc_result_t                   res_i,
-  input  logic                         units_idle_i
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  job_desc_t                    job_i,
+    input  logic        [WindowLenW-1:0] window_len_i,
+    input  logic        [WindowEndW-1:0] window_end_i,
+    input  logic        [           3:0] queue_count_i,
+    input  logic                         load_ready_i,
+    input  logic                         load_busy_i,
+    input  logic                         load_done_i,
+    input  code_src_e                    head_src_i,
+    output logic                         load_o,
+    input  logic                         hold_start_i,
+    input  logic                         abort_cmd_i,
+    input  cap_status_t                  cap_status_i,
+    input  logic                         result_full_i,
+    output logic                         result_write_o,
+    output result_t                      result_o,
+    output logic                         job_start_o,
+    output logic                         abort_o,
+    output logic                         job_running_o,
+    output logic                         mem_running_o,
+    output logic                         weil_running_o,
+    output logic                         pass_valid_o,
+    input  logic                         pass_ready_i,
+    output pass_cmd_t                    pass_o,
+    output logic                         rd_cmd_valid_o,
+    input  logic                         rd_cmd_ready_i,
+    output slot_cmd_t                    rd_cmd_o,
+    output logic                         blk_valid_o,
+    input  logic                         blk_ready_i,
+    output blk_cmd_t                     blk_o,
+    input  logic                         res_valid_i,
+    output logic                         res_ready_o,
+    input  nc_result_t                   res_i,
+    input  logic                         units_idle_i
 );
 
   localparam int unsigned LeftW = PhaseW + 1;
@@ -131,27 +131,27 @@ module mrj_ctrl_seq
   assign fire = pass_valid_o && pass_ready_i;
 
   assign pass_o = '{
-      seek: seek_q,
-      first_window: (repeat_q == '0),
-      group_phase: phase_q,
-      carr_word: carr_q,
-      code_word: code_q,
-      subcarrier: job_i.scpc ? (half_q ? SUB_COSINE : SUB_SINE) : job_i.subcarrier,
-      window_start: window_q
-    };
+          seek: seek_q,
+          first_window: (repeat_q == '0),
+          group_phase: phase_q,
+          carr_word: carr_q,
+          code_word: code_q,
+          subcarrier: job_i.scpc ? (half_q ? SUB_COSINE : SUB_SINE) : job_i.subcarrier,
+          window_start: window_q
+      };
 
   assign rd_next = '{last_of_job: last_repeat && last_half && last_point && last_group};
 
   assign blk_next = '{
-      first_pass: !half_q && (repeat_q == '0),
-      last_pass: last_half && last_repeat,
-      last_block: last_point && last_group,
-      guard_low: tiled && (point_q == point_low),
-      guard_high: tiled && (point_q == point_high),
-      point: point_q[PointW-1:0],
-      group_phase: phase_q,
-      valid_branches: valid_branches
-    };
+          first_pass: !half_q && (repeat_q == '0),
+          last_pass: last_half && last_repeat,
+          last_block: last_point && last_group,
+          guard_low: tiled && (point_q == point_low),
+          guard_high: tiled && (point_q == point_high),
+          point: point_q[PointW-1:0],
+          group_phase: phase_q,
+          valid_branches: valid_branches
+      };
 
   // Job control
   logic start;
@@ -355,35 +355,35 @@ module mrj_ctrl_seq
   assign flush_cmds = abort_job;
 
   mrj_ctrl_fifo #(
-    .Width($bits(slot_cmd_t)),
-    .Depth(CmdDepth)
+      .Width($bits(slot_cmd_t)),
+      .Depth(CmdDepth)
   ) u_rd_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (flush_cmds),
-    .in_valid_i (fire),
-    .in_ready_o (rd_room),
-    .in_i       (rd_next),
-    .out_valid_o(rd_cmd_valid_o),
-    .out_ready_i(rd_cmd_ready_i),
-    .out_o      (rd_cmd_o),
-    .count_o    (rd_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_cmds),
+      .in_valid_i (fire),
+      .in_ready_o (rd_room),
+      .in_i       (rd_next),
+      .out_valid_o(rd_cmd_valid_o),
+      .out_ready_i(rd_cmd_ready_i),
+      .out_o      (rd_cmd_o),
+      .count_o    (rd_count)
   );
 
   mrj_ctrl_fifo #(
-    .Width($bits(blk_cmd_t)),
-    .Depth(CmdDepth)
+      .Width($bits(blk_cmd_t)),
+      .Depth(CmdDepth)
   ) u_blk_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (flush_cmds),
-    .in_valid_i (fire),
-    .in_ready_o (blk_room),
-    .in_i       (blk_next),
-    .out_valid_o(blk_valid_o),
-    .out_ready_i(blk_ready_i),
-    .out_o      (blk_o),
-    .count_o    (blk_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_cmds),
+      .in_valid_i (fire),
+      .in_ready_o (blk_room),
+      .in_i       (blk_next),
+      .out_valid_o(blk_valid_o),
+      .out_ready_i(blk_ready_i),
+      .out_o      (blk_o),
+      .count_o    (blk_count)
   );
 
   // Only an abort withdraws a pass command
