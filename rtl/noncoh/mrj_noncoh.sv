@@ -611,7 +611,8 @@ module mrj_noncoh
   // The senders drop their streams on abort
   `MRJ_ASSERT(BlkStable, blk_valid_i && !blk_ready_o && !abort_i |=> blk_valid_i && $stable(blk_i))
   `MRJ_ASSERT(InStable, in_valid_i && !in_ready_o && !abort_i |=> in_valid_i && $stable(in_i))
-  `MRJ_ASSERT(ResultStable, res_valid_o && !res_ready_i && !abort_i |=> res_valid_o && $stable(res_o))
+  `MRJ_ASSERT(ResultStable, res_valid_o && !res_ready_i && !abort_i |=> res_valid_o && $stable
+                            (res_o))
   `MRJ_ASSERT(FrameEnd, in_fire && in_i.last |-> {1'b0, in_i.pos} == points_q - 1'b1)
   `MRJ_ASSERT(EvenCellFirst, in_fire && !odd_next_q |-> !in_i.pos[0] && !in_i.last)
   `MRJ_ASSERT(PairInOneWord, in_fire && odd_next_q |-> pair_in_word)

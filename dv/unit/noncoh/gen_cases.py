@@ -6,6 +6,7 @@ import os
 import random
 import sys
 
+sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import noncoh_ref as ref  # noqa: E402
@@ -41,13 +42,19 @@ class Case:
         return [(branch, pos) + self.sample(style, amplitude) + (exp,) for pos in range(points)]
 
     def scrambled(self, points, style, amplitude, exp_max, count):
-        """Pairs of one word in random order, often the same word again."""
+        """Pairs of one word in random order, often the same word again.
+
+        The pass ends with the last word of a frame, because a pass ends with a point
+        that has both last and pass_last.
+        """
         cells = []
         branch, word = 0, 0
-        for _ in range(count):
+        for index in range(count):
             if self.rng.random() < 0.5:
                 branch = self.rng.randrange(self.branches)
                 word = self.rng.randrange(points // 2)
+            if index == count - 1:
+                word = points // 2 - 1
             exp = self.rng.randint(0, exp_max)
             for pos in (2 * word, 2 * word + 1):
                 cells.append((branch, pos) + self.sample(style, amplitude) + (exp,))
@@ -81,11 +88,13 @@ class Case:
                     if scramble and not cmd.first_pass and not cmd.last_pass:
                         cells = self.scrambled(points, style, amplitude, exp_max,
                                                self.branches * points // 2)
+                        tail = 2
                     else:
                         cells = []
                         for branch in range(self.branches):
                             cells += self.frame(branch, points, style, amplitude, exp_max)
-                    passes.append((cmd, cells))
+                        tail = points
+                    passes.append((cmd, cells, tail))
         return passes
 
     def emit_job(self, job, passes, abort_after=0):
@@ -96,18 +105,18 @@ class Case:
                 job.code_len, job.thresh_pn, job.thresh_12, abort_after,
                 rng.choice([100, 90, 60, 30]), rng.choice([100, 50, 10]),
                 rng.choice([100, 50, 5])))
-        for cmd, cells in passes:
+        for cmd, cells, tail in passes:
             self.lines.append("B %x %x %x %x %x %x %x %x" % (
                 cmd.first_pass, cmd.last_pass, cmd.last_block, cmd.guard_low, cmd.guard_high,
                 cmd.point, cmd.group_phase, cmd.valid_branches))
             for index, (branch, pos, re, im, exp) in enumerate(cells):
                 self.lines.append("C %x %x %x %x %x %x %x" % (
                     branch, pos, mask(re, 16), mask(im, 16), exp, int(pos == job.points - 1),
-                    int(index == len(cells) - 1)))
+                    int(index >= len(cells) - tail)))
         if abort_after:
             self.lines.append("A")
             return None
-        result = ref.run_job(job, passes)
+        result = ref.run_job(job, [(cmd, cells) for cmd, cells, _ in passes])
         fields = []
         for slot in range(ref.NUM_PEAKS):
             if slot < len(result["peaks"]):
@@ -178,7 +187,8 @@ def main():
         import test_noncoh_ref as hand
         hand.check_hand(options.branches)
         for (thresh_pn, thresh_12), _ in hand.HAND_THRESHOLDS:
-            case.emit_job(*hand.hand_job(options.branches, thresh_pn, thresh_12))
+            job, passes = hand.hand_job(options.branches, thresh_pn, thresh_12)
+            case.emit_job(job, [(cmd, cells, 16) for cmd, cells in passes])
     elif mode == "smoke":
         job, passes = case.random_job(tiled=True, pass_count=2)
         case.emit_job(job, passes)
@@ -210,7 +220,7 @@ def main():
             case.emit_job(job, passes)
     elif mode == "boundary":
         job, passes = case.random_job()
-        result = ref.run_job(job, passes)
+        result = ref.run_job(job, [(cmd, cells) for cmd, cells, _ in passes])
         peaks = result["peaks"]
         first = peaks[0]["value"] if peaks else 0
         second = peaks[1]["value"] if len(peaks) > 1 else 0
@@ -223,12 +233,12 @@ def main():
             case.emit_job(job, passes)
     elif mode == "abort":
         job, passes = case.random_job()
-        total = sum(len(cells) for _, cells in passes)
+        total = sum(len(cells) for _, cells, _ in passes)
         case.emit_job(job, passes, abort_after=rng.randint(1, total))
         case.emit_job(*case.random_job())
         # The second abort comes right after the last cell, during the job's end
         job, passes = case.random_job()
-        case.emit_job(job, passes, abort_after=sum(len(cells) for _, cells in passes))
+        case.emit_job(job, passes, abort_after=sum(len(cells) for _, cells, _ in passes))
         case.emit_job(*case.random_job())
     else:
         for _ in range(2):

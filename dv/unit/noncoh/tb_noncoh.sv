@@ -84,6 +84,8 @@ module tb_noncoh;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > watchdog_limit) begin
+      $display("blk valid %0d ready %0d, in valid %0d ready %0d, %0d commands and %0d cells left",
+               blk_valid, blk_ready, in_valid, in_ready, cmd_queue.size(), cell_queue.size());
       fail($sformatf("watchdog after %0d cycles", cycle));
     end
   end
@@ -101,12 +103,17 @@ module tb_noncoh;
     end else if (in_valid && in_ready) begin
       cells_taken <= cells_taken + 1;
     end
-    if (!blk_valid || blk_ready) begin
-      blk_valid <= drive_enable && cmd_queue.size() > 0 && $urandom_range(99) < blk_rate;
+    // An abort drops both streams, as the senders do
+    if (!rst_n || !drive_enable) begin
+      blk_valid <= 1'b0;
+      in_valid  <= 1'b0;
+    end
+    if (drive_enable && (!blk_valid || blk_ready)) begin
+      blk_valid <= cmd_queue.size() > 0 && $urandom_range(99) < blk_rate;
       blk       <= cmd_queue.size() > 0 ? cmd_queue[0] : '0;
     end
-    if (!in_valid || in_ready) begin
-      in_valid <= drive_enable && cell_queue.size() > 0 && $urandom_range(99) < in_rate;
+    if (drive_enable && (!in_valid || in_ready)) begin
+      in_valid <= cell_queue.size() > 0 && $urandom_range(99) < in_rate;
       in_data  <= cell_queue.size() > 0 ? cell_queue[0] : '0;
     end
     res_ready <= $urandom_range(99) < res_rate;
@@ -170,9 +177,7 @@ module tb_noncoh;
       cmd_queue.delete();
       cell_queue.delete();
       @(posedge clk);
-      abort     <= 1'b0;
-      blk_valid <= 1'b0;
-      in_valid  <= 1'b0;
+      abort <= 1'b0;
       wait_idle(AbortIdleLimit, "abort");
       repeat (20) begin
         @(posedge clk);
@@ -218,10 +223,6 @@ module tb_noncoh;
     job            = '0;
     job_start      = 1'b0;
     abort          = 1'b0;
-    blk_valid      = 1'b0;
-    blk            = '0;
-    in_valid       = 1'b0;
-    in_data        = '0;
     res_ready      = 1'b0;
     cycle          = 0;
     cells_taken    = 0;
@@ -245,6 +246,7 @@ module tb_noncoh;
       fail($sformatf("cannot open %s", path));
     end
     void'($fgets(header, fd));
+    $write("case file %s: %s", path, header);
     count = $fscanf(fd, " %s %h", tag, branches);
     if (count != 2 || tag != "N" || branches != NumBranches) begin
       fail($sformatf("case file is for %0d branches, the build has %0d", branches, NumBranches));
