@@ -505,7 +505,10 @@ modulo Np, otherwise 0 (so ``T(0)`` is 0). The Weil sequence is
 ``W(n - 7)``, indices taken modulo Np; C is normally Np + 7. In truncation mode
 ``c(n) = W((n + p - 1) mod Np)`` for n below C. The table is rebuilt at the
 start of a Weil job whose prime differs from ``TABLE_PRIME`` or finds the
-table invalid. ``TABLE_PRIME`` changes only when a build completes.
+table invalid. The prime in ``TABLE_PRIME`` changes only when a build
+completes. The valid bit is cleared when a build starts, because the old table
+is cleared first, and set when the build completes, so an aborted build leaves
+the table invalid and the next Weil job rebuilds it.
 
 Memory code
 ^^^^^^^^^^^
