@@ -345,7 +345,8 @@ Job fields
      - SCPC needs a BOC sub-carrier; H is 2 with SCPC and 1 without
    * - code length
      - C
-     - 1 to 16,383; at most 4,096 for the memory code
+     - 1 to 16,383; at most 4,096 for the memory code and at least 4 for
+       Weil codes
    * - Weil prime
      - Np
      - 3 to 16,383, odd (Weil jobs only)

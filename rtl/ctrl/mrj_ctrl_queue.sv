@@ -90,6 +90,10 @@ module mrj_ctrl_queue
     if (stage_i.code_src == CODE_WEIL && (stage_i.weil_prime < ChipW'(3) || !stage_i.weil_prime[0])) begin
       field_bad = 1'b1;
     end
+    // The table streams cannot keep up with three quarters a sample on shorter Weil codes
+    if (stage_i.code_src == CODE_WEIL && stage_i.code_len < ChipW'(4)) begin
+      field_bad = 1'b1;
+    end
 
     // Segments and repeats
     if (32'(stage_i.seg_len) < MinSegLen || 32'(stage_i.seg_len) > MaxSegLen) begin

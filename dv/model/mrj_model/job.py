@@ -163,6 +163,8 @@ class Job:
             return False
         if j.code_src == 1 and not (3 <= j.weil_prime <= 16383 and j.weil_prime % 2 == 1):
             return False
+        if j.code_src == 1 and j.code_len < 4:
+            return False
         if not 32 <= j.seg_len <= 4096:
             return False
         if j.fft_size not in (16, 32, 64):

@@ -336,6 +336,7 @@ def case_errors(nb):
     refused(weil.copy(weil_prime=10222))
     accepted(weil.copy(tag=next(tag), weil_prime=3))
     accepted(weil.copy(tag=next(tag), weil_prime=16383))
+    refused(weil.copy(code_len=3, phase_start=0, phase_count=6))
 
     case.comment("segment length, count and FFT size")
     refused(good.copy(seg_len=31))
