@@ -35,7 +35,8 @@ module mrj_codegen
   localparam int unsigned MemCodeAddrW = $clog2(MemCodeChips / 16);
   localparam int unsigned FillW = $clog2(LineStages + 1);
   localparam int unsigned InsertChips = 7;
-  localparam logic [InsertChips-1:0] InsertPattern = 7'b0010110;
+  // Padded to eight chips so that the 3-bit index never passes its end
+  localparam logic [7:0] InsertPattern = {1'b0, 7'b0010110};
 
   typedef enum logic [2:0] {
     STATE_IDLE,

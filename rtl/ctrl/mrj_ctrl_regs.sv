@@ -57,6 +57,9 @@ module mrj_ctrl_regs
 
   localparam int unsigned WordAddrW = ApbAddrW - 2;
   localparam int unsigned NumStage = 26;
+  // The staging array is padded to a power of two so that no index can pass
+  // its end; the padding is never written and stays zero
+  localparam int unsigned StageSlots = 2 ** $clog2(NumStage);
   localparam logic [31:0] IdValue = 32'h4D52_4A31;
   localparam logic [31:0] BuildValue = {8'(CapAddrW), 8'(MaxSegs), 16'(NumBranches)};
 
@@ -98,7 +101,7 @@ module mrj_ctrl_regs
   localparam int unsigned IrqError = 2;
   localparam int unsigned IrqW = 3;
 
-  localparam logic [31:0] StageMask[NumStage] = '{
+  localparam logic [31:0] StageMask[StageSlots] = '{
       32'h0000_FFFF,  // JOB_TAG
       32'h0000_003F,  // JOB_MODE
       32'h0000_3FFF,  // CODE_LEN
@@ -124,7 +127,13 @@ module mrj_ctrl_regs
       32'h7FFF_7FFF,  // PHASE
       32'h0000_1F0F,  // SHIFTS
       32'h0000_3FFF,  // EXCLUSION
-      32'hFFFF_FFFF  // THRESH
+      32'hFFFF_FFFF,  // THRESH
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000
   };
 
   typedef enum logic [2:0] {
@@ -151,7 +160,7 @@ module mrj_ctrl_regs
   } op_e;
 
   // Registers
-  logic [31:0] stage_q[NumStage];
+  logic [31:0] stage_q[StageSlots];
   logic [16:0] cap_len_q;
   logic [IrqW-1:0] irq_status_q;
   logic [IrqW-1:0] irq_enable_q;
@@ -482,7 +491,7 @@ module mrj_ctrl_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned i = 0; i < NumStage; i++) begin
+      for (int unsigned i = 0; i < StageSlots; i++) begin
         stage_q[i] <= '0;
       end
       cap_len_q        <= '0;
