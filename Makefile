@@ -5,12 +5,13 @@ BUILD ?= build
 BUILDS := product pnr formal
 
 include tools/tools.mk
+include formal/formal.mk
 
 # Verilator runs of the same testbenches, for coverage and the long GPS case
 SIM_RUN_VERILATOR := verilator --binary --assert --timing -Wno-fatal -O3 --build-jobs 4 $(VERILATOR_EXTRA) -Mdir {out}/obj -f {filelist} {defines} --top-module {top} -o sim > {out}/build.log 2>&1 && {out}/obj/sim +verilator+seed+{seed} {plusargs}
 export SIM_RUN_VERILATOR
 
-.PHONY: all lint test test-unit test-model elab synth pnr coverage formal mutants model trials gps-cycles clean
+.PHONY: all lint test test-unit test-model elab synth coverage mutants trials gps-cycles clean
 
 all: lint test elab
 
