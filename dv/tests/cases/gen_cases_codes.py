@@ -446,7 +446,8 @@ def case_length_drop(seed=55):
 
 def table_job(tag, prime, **fields):
     """Short Weil job on a 64-sample capture, enough to build the table."""
-    values = dict(tag=tag, code_src=CODE_WEIL, weil_mode=WEIL_TRUNCATE, code_len=prime,
+    # Weil codes shorter than 4 chips are refused at push, so tiny primes repeat
+    values = dict(tag=tag, code_src=CODE_WEIL, weil_mode=WEIL_TRUNCATE, code_len=max(prime, 4),
                   weil_prime=prime, weil_index=1, weil_pos=1, seg_len=32, seg_count=1, fft_size=16,
                   freq_count=1, freq_step_bins=2, code_start=0x40000000, phase_count=2,
                   coh_shift=1, nc_shift=2, excl_phase=1, excl_bin=1)
