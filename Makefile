@@ -11,6 +11,8 @@ include formal/formal.mk
 SIM_RUN_VERILATOR := verilator --binary --assert --timing -Wno-fatal -O3 --build-jobs 4 $(VERILATOR_EXTRA) -Mdir {out}/obj -f {filelist} {defines} --top-module {top} -o sim > {out}/build.log 2>&1 && {out}/obj/sim +verilator+seed+{seed} {plusargs}
 export SIM_RUN_VERILATOR
 
+include dv/coverage/coverage.mk
+
 .PHONY: all lint test test-unit test-model elab synth coverage mutants trials gps-cycles clean
 
 all: lint test elab
