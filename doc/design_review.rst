@@ -69,7 +69,7 @@ the same item stands in ``doc/known_issues.rst``.
      - Abort drops issued commands, frees slots and clears the reader, FFT,
        noncoherent stage and code generator. The job ends when every unit is
        idle.
-     - ``ctl_abort_l16``, ``ctl_abort_l40``, ``ctl_abort_multi``, ``corr_abort_*``; FORMAL_R7
+     - ``ctl_abort_l16``, ``ctl_abort_l40``, ``ctl_abort_multi``, ``corr_abort_*``; ``make formal`` proves each unit idle within 64 cycles of an abort and the sequencer's result within 66 cycles (see ``doc/known_issues.rst`` for the assumptions left open)
    * - R8
      - Abort during a residue-table build left a half-built table tagged
        with the job's prime.
@@ -101,7 +101,7 @@ the same item stands in ``doc/known_issues.rst``.
      - missed target
      - No registers inside the array. The broadcast closes timing with buffer
        trees.
-     - SYNTH_R12
+     - ``make synth``: 34 flip-flops in one branch and 36.00 per branch for the array with the shift line
    * - S1
      - Tiled GPS setup at 38 dB-Hz with the signal at bin +7: the alias in the
        next point is only 2.2 dB weaker with independent noise, wins in about
