@@ -38,6 +38,7 @@ module mrj_noncoh
   localparam int unsigned SumW = 48;
   localparam int unsigned CountW = 32;
   localparam int unsigned CmdDepth = 2;
+  localparam int unsigned SumLowW = 24;
 
   typedef enum logic [2:0] {
     StRun,
@@ -433,10 +434,14 @@ module mrj_noncoh
 
   // Noise sums
   logic [  SumW-1:0] total_sum_q;
+  logic [ SumLowW:0] total_low;
+  logic              total_carry_q;
   logic [CountW-1:0] total_count_q;
   logic [  SumW-1:0] window_sum_q;
   logic [CountW-1:0] window_count_q;
   logic              saturated_q;
+
+  assign total_low = {1'b0, total_sum_q[SumLowW-1:0]} + (SumLowW + 1)'(cell_q.value);
 
   // Window read
   logic              scan_load;
@@ -556,6 +561,7 @@ module mrj_noncoh
     if (!rst_ni) begin
       state_q        <= StRun;
       total_sum_q    <= '0;
+      total_carry_q  <= 1'b0;
       total_count_q  <= '0;
       window_sum_q   <= '0;
       window_count_q <= '0;
@@ -567,14 +573,20 @@ module mrj_noncoh
       state_q <= state_d;
       if (job_start_i) begin
         total_sum_q    <= '0;
+        total_carry_q  <= 1'b0;
         total_count_q  <= '0;
         window_sum_q   <= '0;
         window_count_q <= '0;
         saturated_q    <= 1'b0;
       end else begin
+        // The carry out of the low part reaches the high part a cycle later
+        total_carry_q <= cell_q.valid && total_low[SumLowW];
         if (cell_q.valid) begin
-          total_sum_q   <= total_sum_q + SumW'(cell_q.value);
-          total_count_q <= total_count_q + 1'b1;
+          total_sum_q[SumLowW-1:0] <= total_low[SumLowW-1:0];
+          total_count_q            <= total_count_q + 1'b1;
+        end
+        if (total_carry_q) begin
+          total_sum_q[SumW-1:SumLowW] <= total_sum_q[SumW-1:SumLowW] + 1'b1;
         end
         if (state_q == StScanWait && state_d == StBlockEnd) begin
           window_sum_q   <= scan_sum;
@@ -623,6 +635,7 @@ module mrj_noncoh
   `MRJ_ASSERT(CommandCount, cmd_count_q <= 2'd2)
   `MRJ_ASSERT(NoPopWhenEmpty, cmd_pop |-> cmd_count_q != '0)
   `MRJ_ASSERT(ResultIdleAfterAbort, abort_i |=> !res_valid_o)
+  `MRJ_ASSERT(TotalSettled, decide_start |-> !cell_q.valid && !total_carry_q)
   `MRJ_COVER(ForwardTaken, power_valid && forward && !power_tag.first_pass)
   `MRJ_COVER(OddCellHeld, in_valid_i && odd_next_q && odd_history_q[2])
   `MRJ_COVER(WindowScanned, state_q == StScanWait && state_d == StBlockEnd)

@@ -65,13 +65,25 @@ module mrj_noncoh_power
   logic        [SquareW-1:0] square_re_q    [2];
   logic        [SquareW-1:0] square_im_q    [2];
   logic        [ ShiftW-1:0] shift_q;
+  logic        [ PowerW-1:0] round_q;
   logic signed [ 2*FftW-1:0] product_re     [2];
   logic signed [ 2*FftW-1:0] product_im     [2];
+  logic        [ ShiftW-1:0] shift;
+  logic        [ PowerW-1:0] round_bit;
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       product_re[h] = in_re_q[h] * in_re_q[h];
       product_im[h] = in_im_q[h] * in_im_q[h];
+    end
+  end
+
+  // Rounding constant, half of the last bit that the shift keeps
+  always_comb begin
+    shift     = {2'b0, in_exp_q, 1'b0} + {1'b0, nc_shift_i};
+    round_bit = '0;
+    if (shift != '0 && shift <= ShiftW'(PowerW)) begin
+      round_bit[shift-1'b1] = 1'b1;
     end
   end
 
@@ -86,7 +98,8 @@ module mrj_noncoh_power
   always_ff @(posedge clk_i) begin
     if (in_valid_q) begin
       square_tag_q <= in_tag_q;
-      shift_q      <= {2'b0, in_exp_q, 1'b0} + {1'b0, nc_shift_i};
+      shift_q      <= shift;
+      round_q      <= round_bit;
       for (int h = 0; h < 2; h++) begin
         square_re_q[h] <= product_re[h][SquareW-1:0];
         square_im_q[h] <= product_im[h][SquareW-1:0];
@@ -99,14 +112,6 @@ module mrj_noncoh_power
   tag_t              sum_tag_q;
   logic [PowerW-1:0] sum_q       [2];
   logic [ShiftW-1:0] sum_shift_q;
-  logic [PowerW-1:0] round_bit;
-
-  always_comb begin
-    round_bit = '0;
-    if (shift_q != '0 && shift_q <= ShiftW'(PowerW)) begin
-      round_bit[shift_q-1'b1] = 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,7 +126,7 @@ module mrj_noncoh_power
       sum_tag_q   <= square_tag_q;
       sum_shift_q <= shift_q;
       for (int h = 0; h < 2; h++) begin
-        sum_q[h] <= PowerW'(square_re_q[h]) + PowerW'(square_im_q[h]) + round_bit;
+        sum_q[h] <= PowerW'(square_re_q[h]) + PowerW'(square_im_q[h]) + round_q;
       end
     end
   end
