@@ -42,6 +42,12 @@ module mrj_ctrl_queue
   localparam int unsigned WordSelW = $clog2(EntryWords);
   localparam int unsigned RamAddrW = PtrW + WordSelW;
   localparam int unsigned PadW = EntryW - WindowEndW - WindowLenW - $bits(job_desc_t);
+  localparam int unsigned StepByteW = 8;
+  localparam int unsigned StepBytes = 4;
+  localparam int unsigned ByteProductW = PointW + 1 + StepByteW;
+  localparam int unsigned TopProductW = ByteProductW + 1;
+  localparam int unsigned HalfSumW = TopProductW + StepByteW + 1;
+  localparam int unsigned HalfW = 2 * StepByteW;
 
   typedef struct packed {
     logic [PadW-1:0]       pad;
@@ -54,6 +60,7 @@ module mrj_ctrl_queue
     PUSH_IDLE,
     PUSH_FIELDS,
     PUSH_PRODUCT,
+    PUSH_SUM,
     PUSH_WORDS,
     PUSH_LIMIT,
     PUSH_WRITE
@@ -133,7 +140,13 @@ module mrj_ctrl_queue
   logic tiled_d, tiled_q;
   logic [PointW:0] top_point_d, top_point_q;
   logic [WindowLenW-1:0] window_len_d, window_len_q;
-  logic signed [40:0] step_product_d, step_product_q;
+  logic [StepBytes-2:0][ByteProductW-1:0] byte_product_d, byte_product_q;
+  logic signed [TopProductW-1:0] top_product_d, top_product_q;
+  logic [HalfSumW-1:0] sum_low_d, sum_low_q;
+  logic signed [HalfSumW-1:0] sum_high_d, sum_high_q;
+  logic [31:0] step_back;
+  logic signed [HalfW:0] back_low_d, back_low_q;
+  logic signed [HalfW+1:0] back_high_d, back_high_q;
   logic [WindowEndW-1:0] span_d, span_q;
   logic signed [41:0] word_high_d, word_high_q;
   logic signed [41:0] word_low_d, word_low_q;
@@ -150,13 +163,20 @@ module mrj_ctrl_queue
   assign word_bad = (word_high_q < 0) || (word_high_q > word_limit) ||
                     (word_low_q < 0) || (word_low_q > word_limit);
 
+  assign step_back = tiled_q ? stage_i.code_step : '0;
+
   always_comb begin
     push_state_d   = push_state_q;
     field_bad_d    = field_bad_q;
     tiled_d        = tiled_q;
     top_point_d    = top_point_q;
     window_len_d   = window_len_q;
-    step_product_d = step_product_q;
+    byte_product_d = byte_product_q;
+    top_product_d  = top_product_q;
+    sum_low_d      = sum_low_q;
+    sum_high_d     = sum_high_q;
+    back_low_d     = back_low_q;
+    back_high_d    = back_high_q;
     span_d         = span_q;
     word_high_d    = word_high_q;
     word_low_d     = word_low_q;
@@ -192,18 +212,32 @@ module mrj_ctrl_queue
           push_err_d   = ERR_FIELD;
           push_state_d = PUSH_IDLE;
         end else begin
-          step_product_d = $signed({1'b0, top_point_q}) * $signed(stage_i.code_step);
-          span_d         = WindowEndW'(window_len_q) * WindowEndW'(stage_i.repeats);
-          push_state_d   = PUSH_WORDS;
+          for (int unsigned i = 0; i < StepBytes - 1; i++) begin
+            byte_product_d[i] = top_point_q * stage_i.code_step[i*StepByteW+:StepByteW];
+          end
+          top_product_d = $signed({1'b0, top_point_q}) *
+              $signed(stage_i.code_step[(StepBytes-1)*StepByteW+:StepByteW]);
+          span_d = WindowEndW'(window_len_q) * WindowEndW'(stage_i.repeats);
+          push_state_d = PUSH_SUM;
         end
       end
 
+      // Word bounds in halves
+      PUSH_SUM: begin
+        sum_low_d = HalfSumW'(stage_i.code_start[HalfW-1:0]) + HalfSumW'(byte_product_q[0]) +
+                    (HalfSumW'(byte_product_q[1]) << StepByteW);
+        sum_high_d = $signed(HalfSumW'(stage_i.code_start[31:HalfW]) + HalfSumW'(byte_product_q[2]))
+            + (HalfSumW'(top_product_q) <<< StepByteW);
+        back_low_d = $signed({1'b0, stage_i.code_start[HalfW-1:0]}) -
+            $signed({1'b0, step_back[HalfW-1:0]});
+        back_high_d = $signed({2'b0, stage_i.code_start[31:HalfW]}) -
+            (HalfW + 2)'($signed(step_back[31:HalfW]));
+        push_state_d = PUSH_WORDS;
+      end
+
       PUSH_WORDS: begin
-        word_high_d = $signed({10'b0, stage_i.code_start}) + 42'(step_product_q);
-        word_low_d  = $signed({10'b0, stage_i.code_start});
-        if (tiled_q) begin
-          word_low_d = word_low_d - 42'($signed(stage_i.code_step));
-        end
+        word_high_d  = (42'(sum_high_q) <<< HalfW) + 42'($signed({1'b0, sum_low_q}));
+        word_low_d   = (42'(back_high_q) <<< HalfW) + 42'(back_low_q);
         window_end_d = span_q + WindowEndW'(stage_i.window_offset);
         push_state_d = PUSH_LIMIT;
       end
@@ -252,7 +286,12 @@ module mrj_ctrl_queue
     tiled_q        <= tiled_d;
     top_point_q    <= top_point_d;
     window_len_q   <= window_len_d;
-    step_product_q <= step_product_d;
+    byte_product_q <= byte_product_d;
+    top_product_q  <= top_product_d;
+    sum_low_q      <= sum_low_d;
+    sum_high_q     <= sum_high_d;
+    back_low_q     <= back_low_d;
+    back_high_q    <= back_high_d;
     span_q         <= span_d;
     word_high_q    <= word_high_d;
     word_low_q     <= word_low_d;
@@ -440,6 +479,7 @@ module mrj_ctrl_queue
   `MRJ_ASSERT(PortNotShared, !(ram_we && load_active_q))
   `MRJ_ASSERT_KNOWN(PushDoneKnown, push_done_o)
   `MRJ_ASSERT_KNOWN(LoadDoneKnown, load_done_o)
+  `MRJ_STATIC_ASSERT(StepBytesCover, StepBytes * StepByteW == $bits(stage_i.code_step))
   `MRJ_STATIC_ASSERT(EntryFits, $bits(job_desc_t) + WindowEndW + WindowLenW <= EntryW)
 
 endmodule
