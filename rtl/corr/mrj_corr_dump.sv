@@ -32,6 +32,7 @@ module mrj_corr_dump
 );
 
   localparam logic [RowIdxW-1:0] LastRow = RowIdxW'(NumRows - 1);
+  localparam int unsigned RoundW = AccW + 1;
 
   logic dump_d, dump_q;
   logic flush_d, flush_q;
@@ -95,17 +96,38 @@ module mrj_corr_dump
     end
   end
 
+  // Requantizer constants
+  // We register the shift and its rounding constant to keep the descriptor
+  // decode out of the requantizer path. The job holds its shift from the start,
+  // long before the first dump.
+  logic [3:0] coh_shift_q;
+  logic signed [RoundW-1:0] round_d, round_q;
+
+  assign round_d = (coh_shift_i == '0) ? '0 : RoundW'(1) << (coh_shift_i - 4'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coh_shift_q <= '0;
+      round_q     <= '0;
+    end else begin
+      coh_shift_q <= coh_shift_i;
+      round_q     <= round_d;
+    end
+  end
+
   // Requantizers on row 0
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_requant
     mrj_corr_requant u_requant_re (
         .acc_i  (row0_re_i[lane]),
-        .shift_i(coh_shift_i),
+        .shift_i(coh_shift_q),
+        .round_i(round_q),
         .coh_o  (requant[lane][EntryW-1:CohW])
     );
 
     mrj_corr_requant u_requant_im (
         .acc_i  (row0_im_i[lane]),
-        .shift_i(coh_shift_i),
+        .shift_i(coh_shift_q),
+        .round_i(round_q),
         .coh_o  (requant[lane][CohW-1:0])
     );
   end
@@ -174,6 +196,7 @@ module mrj_corr_dump
   `MRJ_ASSERT(StartWhenIdle, start_i |-> !dump_q && !flush_q && !stage_valid_q)
   `MRJ_ASSERT(DumpFlushExclusive, !(dump_q && flush_q))
   `MRJ_ASSERT(SlotOffsetFits, dump_q |-> (32'(seg_q) >> 3) + 32'(slot_q) * 4 < 8)
+  `MRJ_ASSERT(ShiftHeldInDump, dump_q && !restart_i |-> coh_shift_q == coh_shift_i)
   `MRJ_ASSERT_KNOWN(StallKnown, stall_i)
   `MRJ_ASSERT_KNOWN(WriteKnown, wr_en_o)
 

@@ -1,5 +1,6 @@
 // Coherent requantizer for one accumulator component: rounding arithmetic
-// shift by the job's coherent shift, then symmetric clamp to 8 bits.
+// shift by the job's coherent shift, then symmetric clamp to 8 bits. The
+// rounding constant 1 << (shift - 1), or zero for no shift, comes in registered.
 
 `include "mrj_assert.svh"
 
@@ -8,18 +9,17 @@ module mrj_corr_requant
 (
     input  logic signed [AccW-1:0] acc_i,
     input  logic        [     3:0] shift_i,
+    input  logic signed [  AccW:0] round_i,
     output logic signed [CohW-1:0] coh_o
 );
 
   localparam int unsigned SumW = AccW + 1;
   localparam logic signed [SumW-1:0] CohMax = SumW'(2 ** (CohW - 1) - 1);
 
-  logic signed [SumW-1:0] round;
   logic signed [SumW-1:0] sum;
   logic signed [SumW-1:0] scaled;
 
-  assign round = (shift_i == '0) ? '0 : SumW'(1) << (shift_i - 4'd1);
-  assign sum = SumW'(acc_i) + round;
+  assign sum = SumW'(acc_i) + round_i;
   assign scaled = sum >>> shift_i;
 
   always_comb begin
@@ -31,5 +31,7 @@ module mrj_corr_requant
       coh_o = CohW'(scaled);
     end
   end
+
+  `MRJ_STATIC_ASSERT(RoundWidth, $bits(round_i) == SumW)
 
 endmodule
