@@ -86,8 +86,8 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | Flip-flops of one correlator branch | 34 | 36 | `make synth` |
 | Flip-flops of the array (branches and shift line) per branch | 36.00 | 36 | `make synth` |
 | SRAM | 815,104 bits in 14 macros | 819,200 bits (800 Kbit) | `make synth` |
-| Setup slack at 81.84 MHz, slow corner, layout estimate of the flattened run | +0.30 ns | 0 | `make synth` |
-| Cell area of the product build, slow corner | 5.47 mm2 (156,035 cells), of which 3.19 mm2 SRAM | none given | `make synth` |
+| Setup slack at 81.84 MHz, slow corner, layout estimate of the flattened run (before repair with ideal clocks: -1.41 ns on 66 endpoints) | +0.15 ns | 0 | `make synth` |
+| Cell area of the product build, slow corner | 5.50 mm2 (157,452 cells), of which 3.19 mm2 SRAM | none given | `make synth` |
 | Line and branch coverage of `rtl/` | 99.7% lines, 98.8% branches | 90% | `make coverage` |
 | Formal proofs on the 8-branch build | 15 of 15 tasks proved or covered | all | `make formal` |
 | Mutants | 30 of 30 killed | at most 2 waived | `make mutants` |
