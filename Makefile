@@ -3,8 +3,10 @@
 PYTHON ?= python3
 BUILD ?= build
 BUILDS := product pnr formal
+.DEFAULT_GOAL := all
 
 include tools/tools.mk
+include tools/pnr.mk
 include formal/formal.mk
 
 # Verilator runs of the same testbenches, for coverage and the long GPS case
