@@ -74,7 +74,17 @@ Not built yet
 
    * - Item
      - Reason
-   * - ``make pnr`` on the 32-branch build, the equivalence of the routed
-       netlist with the RTL, and the gate-level test started from unknown
-       values
-     - PNR_STATUS
+   * - The gate-level test of the synthesized netlist started from unknown
+       values, and sign-off DRC and LVS of the layout
+     - ``make pnr`` routes the 32-branch build, times it at both corners and
+       proves the routed netlist equal to the RTL, but no gate-level
+       simulation and no KLayout DRC or LVS run was done.
+   * - The confirmation pass for tiled detections (see the alias entry above)
+     - Not designed yet.
+
+Area notes
+----------
+
+Hold repair at the fast corner adds about 48,000 buffers (about 14% of the
+cell area) in the 32-branch layout, because the repair aims at a 0.2 ns hold
+margin. A smaller margin would trade that area for risk, so it was left.

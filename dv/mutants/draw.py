@@ -10,7 +10,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "seed"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "seed", "context"]
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -62,8 +62,13 @@ def candidates(unit):
             continue
         path = os.path.join(folder, name)
         in_assert = False
+        previous = ""
         with open(path) as handle:
             for number, text in enumerate(handle, start=1):
+                if text.strip():
+                    above, previous = previous, " ".join(text.split())
+                else:
+                    above = previous
                 stripped = text.strip()
                 if "MRJ_ASSERT" in stripped or "MRJ_COVER" in stripped or "assert" in stripped:
                     in_assert = True
@@ -76,7 +81,7 @@ def candidates(unit):
                 if new is None:
                     continue
                 kind = "control" if (unit == "ctrl" or CONTROL_WORDS.search(stripped)) else "datapath"
-                rows.append((os.path.relpath(path, ROOT), number, text.rstrip("\n"), new, kind))
+                rows.append((os.path.relpath(path, ROOT), number, text.rstrip("\n"), new, kind, above))
     return rows
 
 
@@ -122,11 +127,11 @@ def main():
         wanted = {"control": control, "datapath": datapath}
         for kind in ("control", "datapath"):
             picked = shuffled([row for row in pool if row[4] == kind], options.seed + next_id)[:wanted[kind]]
-            for path, number, old, new, _ in picked:
+            for path, number, old, new, _, above in picked:
                 new_rows.append({
                     "id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path, "line": number,
                     "old": old.strip(), "new": new.strip(), "test": tests.get(unit, f"{unit}*"),
-                    "seed": options.seed,
+                    "seed": options.seed, "context": above,
                 })
                 next_id += 1
 

@@ -20,6 +20,14 @@ def active_units():
         return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
 
 
+def previous_line(lines, number):
+    """Words of the nearest non-blank line above line number (1-based)."""
+    index = number - 2
+    while index >= 0 and not lines[index].strip():
+        index -= 1
+    return " ".join(lines[index].split()) if index >= 0 else ""
+
+
 def run_mutant(row, build, python):
     copy = os.path.join(build, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -37,13 +45,16 @@ def run_mutant(row, build, python):
         lines = handle.readlines()
     number = int(row["line"])
     old = " ".join(row["old"].split())
-    if number > len(lines) or " ".join(lines[number - 1].split()) != old:
-        # Edits above the line move it, and formatting may realign it; take the
-        # nearest line with the same words
-        matches = [i + 1 for i, text in enumerate(lines) if " ".join(text.split()) == old]
-        if not matches:
-            return row, "line gone", ""
-        number = min(matches, key=lambda candidate: abs(candidate - number))
+    # Edits above the line move it and formatting may realign it, so the line
+    # is found by its words; one whose text stands more than once is told
+    # apart by the line above it
+    matches = [i + 1 for i, text in enumerate(lines) if " ".join(text.split()) == old]
+    context = " ".join(row.get("context", "").split())
+    if len(matches) > 1 and context:
+        matches = [m for m in matches if previous_line(lines, m) == context]
+    if not matches:
+        return row, "line gone", ""
+    number = min(matches, key=lambda candidate: abs(candidate - number))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
