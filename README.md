@@ -63,6 +63,7 @@ make gps-cycles  # the GPS search on the product build, cycles against 7.2 M
 make trials    # detection and false-alarm trials on the model
 make formal    # SymbiYosys proofs on the 8-branch build
 make coverage  # line and branch coverage from Verilator runs of every test
+make pnr       # layout of the 32-branch build, timing at both corners, equivalence
 make mutants   # the mutant table, each mutant against its test
 ```
 
@@ -88,6 +89,9 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | SRAM | 815,104 bits in 14 macros | 819,200 bits (800 Kbit) | `make synth` |
 | Setup slack at 81.84 MHz, slow corner, layout estimate of the flattened run (before repair with ideal clocks: -1.41 ns on 66 endpoints) | +0.15 ns | 0 | `make synth` |
 | Cell area of the product build, slow corner | 5.50 mm2 (157,452 cells), of which 3.19 mm2 SRAM | none given | `make synth` |
+| Layout of the 32-branch build (IHP SG13G2, 2.8 mm square die, 302,663 cells and 5 SRAM macros): routed nets, router DRC violations | 295,562 of 295,562 routed, 0 violations, 0 wiring opens | all routed, 0 | `make pnr` |
+| Layout of the 32-branch build: worst setup and hold slack at 81.84 MHz | setup +2.55 ns (slow), +6.02 ns (fast); hold +0.39 ns (slow), +0.13 ns (fast) | 0 | `make pnr` |
+| Routed netlist of the 32-branch build against the RTL | equivalent | equivalent | `make pnr` |
 | Line and branch coverage of `rtl/` | 99.7% lines, 98.8% branches | 90% | `make coverage` |
 | Formal proofs on the 8-branch build | 15 of 15 tasks proved or covered | all | `make formal` |
 | Mutants | 30 of 30 killed | at most 2 waived | `make mutants` |
