@@ -74,6 +74,8 @@ def name(offset):
 
 
 class Case:
+    header = HEADER
+
     def __init__(self, case_name, nb, description):
         self.name = case_name
         self.nb = nb
@@ -180,12 +182,12 @@ class Case:
         os.makedirs(folder)
         watchdog = 2 * self.cycles + 10000
         with open(os.path.join(folder, "script.txt"), "w") as handle:
-            handle.write(f"# {HEADER}\n")
+            handle.write(f"# {self.header}\n")
             handle.write(f"WATCHDOG {watchdog}\n")
             handle.write("\n".join(self.lines) + "\n")
         for file_name, samples in self.files.items():
             with open(os.path.join(folder, file_name), "w") as handle:
-                handle.write(f"// {HEADER}\n")
+                handle.write(f"// {self.header}\n")
                 handle.write("\n".join(f"{int(s):X}" for s in samples) + "\n")
         return watchdog
 

@@ -53,6 +53,8 @@ MEMCODE_WORDS = 128
 
 
 class CodesCase(base.Case):
+    header = HEADER
+
     def __init__(self, case_name, description):
         super().__init__(case_name, NB, description)
 
@@ -87,22 +89,6 @@ class CodesCase(base.Case):
     def check_table(self, prime, table):
         for index in range((prime + 31) // 32):
             self.read_word(RESIDUE + 4 * index, *table_word(table, index))
-
-    def save(self, root):
-        folder = os.path.join(root, self.name)
-        if os.path.isdir(folder):
-            shutil.rmtree(folder)
-        os.makedirs(folder)
-        watchdog = 2 * self.cycles + 10000
-        with open(os.path.join(folder, "script.txt"), "w") as handle:
-            handle.write(f"# {HEADER}\n")
-            handle.write(f"WATCHDOG {watchdog}\n")
-            handle.write("\n".join(self.lines) + "\n")
-        for file_name, samples in self.files.items():
-            with open(os.path.join(folder, file_name), "w") as handle:
-                handle.write(f"// {HEADER}\n")
-                handle.write("\n".join(f"{int(s):X}" for s in samples) + "\n")
-        return watchdog
 
 
 # Outside references

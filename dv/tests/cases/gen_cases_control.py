@@ -30,21 +30,7 @@ ABORT_LIMIT = 256
 
 
 class Case(base.Case):
-    def save(self, root):
-        folder = os.path.join(root, self.name)
-        if os.path.isdir(folder):
-            shutil.rmtree(folder)
-        os.makedirs(folder)
-        watchdog = 2 * self.cycles + 10000
-        with open(os.path.join(folder, "script.txt"), "w") as handle:
-            handle.write(f"# {HEADER}\n")
-            handle.write(f"WATCHDOG {watchdog}\n")
-            handle.write("\n".join(self.lines) + "\n")
-        for file_name, samples in self.files.items():
-            with open(os.path.join(folder, file_name), "w") as handle:
-                handle.write(f"// {HEADER}\n")
-                handle.write("\n".join(f"{int(s):X}" for s in samples) + "\n")
-        return watchdog
+    header = HEADER
 
     def push_quiet(self, job):
         """Push with a partial byte strobe, so the push does not move the timing reference."""
