@@ -8,6 +8,8 @@ import re
 import subprocess
 import sys
 
+from run import previous_line
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "seed", "context"]
@@ -62,26 +64,23 @@ def candidates(unit):
             continue
         path = os.path.join(folder, name)
         in_assert = False
-        previous = ""
         with open(path) as handle:
-            for number, text in enumerate(handle, start=1):
-                if text.strip():
-                    above, previous = previous, " ".join(text.split())
-                else:
-                    above = previous
-                stripped = text.strip()
-                if "MRJ_ASSERT" in stripped or "MRJ_COVER" in stripped or "assert" in stripped:
-                    in_assert = True
-                if in_assert:
-                    in_assert = not stripped.endswith(")") and not stripped.endswith(";")
-                    continue
-                if not stripped or SKIP.match(text) or "$" in stripped:
-                    continue
-                new = mutate(text.rstrip("\n"))
-                if new is None:
-                    continue
-                kind = "control" if (unit == "ctrl" or CONTROL_WORDS.search(stripped)) else "datapath"
-                rows.append((os.path.relpath(path, ROOT), number, text.rstrip("\n"), new, kind, above))
+            lines = handle.readlines()
+        for number, text in enumerate(lines, start=1):
+            stripped = text.strip()
+            if "MRJ_ASSERT" in stripped or "MRJ_COVER" in stripped or "assert" in stripped:
+                in_assert = True
+            if in_assert:
+                in_assert = not stripped.endswith(")") and not stripped.endswith(";")
+                continue
+            if not stripped or SKIP.match(text) or "$" in stripped:
+                continue
+            new = mutate(text.rstrip("\n"))
+            if new is None:
+                continue
+            kind = "control" if (unit == "ctrl" or CONTROL_WORDS.search(stripped)) else "datapath"
+            rows.append((os.path.relpath(path, ROOT), number, text.rstrip("\n"), new, kind,
+                         previous_line(lines, number)))
     return rows
 
 

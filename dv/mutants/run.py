@@ -20,12 +20,17 @@ def active_units():
         return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
 
 
+def words(text):
+    """A line with its white space folded, as the table compares lines."""
+    return " ".join(text.split())
+
+
 def previous_line(lines, number):
     """Words of the nearest non-blank line above line number (1-based)."""
     index = number - 2
     while index >= 0 and not lines[index].strip():
         index -= 1
-    return " ".join(lines[index].split()) if index >= 0 else ""
+    return words(lines[index]) if index >= 0 else ""
 
 
 def run_mutant(row, build, python):
@@ -44,12 +49,12 @@ def run_mutant(row, build, python):
     with open(path) as handle:
         lines = handle.readlines()
     number = int(row["line"])
-    old = " ".join(row["old"].split())
+    old = words(row["old"])
     # Edits above the line move it and formatting may realign it, so the line
     # is found by its words; one whose text stands more than once is told
     # apart by the line above it
-    matches = [i + 1 for i, text in enumerate(lines) if " ".join(text.split()) == old]
-    context = " ".join(row.get("context", "").split())
+    matches = [i + 1 for i, text in enumerate(lines) if words(text) == old]
+    context = words(row.get("context", ""))
     if len(matches) > 1 and context:
         matches = [m for m in matches if previous_line(lines, m) == context]
     if not matches:
