@@ -3,6 +3,9 @@
 PYTHON ?= python3
 BUILD ?= build
 BUILDS := product pnr formal
+TRK_BUILDS := trk_product trk_pnr trk_formal
+# Top of the tracking builds, empty while they hold only the package
+TRK_TOP :=
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
@@ -25,6 +28,12 @@ lint:
 	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$b.f --top-module mrj_top; \
 	  echo "lint $$b: slang"; \
 	  slang -q -f rtl/$$b.f --top mrj_top; \
+	done
+	@set -e; for b in $(TRK_BUILDS); do \
+	  echo "lint $$b: verilator -Wall"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$b.f $(if $(TRK_TOP),--top-module $(TRK_TOP)); \
+	  echo "lint $$b: slang"; \
+	  slang -q -f rtl/$$b.f $(if $(TRK_TOP),--top $(TRK_TOP),-Wno-missing-top); \
 	done
 	@echo "lint: all builds clean"
 

@@ -1,0 +1,97 @@
+Tracking engine design review
+=============================
+
+The tracking engine's plan was reviewed before design work by a reviewer who
+had not written it and was given only the requirements and the plan. The
+reviewer worked concrete cases through it, recomputed its budgets and
+reported the faults that could be shown. The plan's own figures held: 31
+blocks of 2,640 cycles a millisecond, 33 cycles a visit at every rate, at
+most 2,176 of the 2,640 cycles of a block in visits, 22-bit epoch sums and
+about 255 Kbit of memories. Five faults were found between the units.
+
+Each row gives the failing case, its severity, the fix now in the plan and
+in ``doc/trk_interface.rst``, and the test that will cover it. None of these
+tests exists yet, because no tracking RTL has been written. They are listed
+as planned, with the names they will have in the test suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - 64 C/A channels: channel 10 is fetched during visit 9 and written back
+       during visit 11. A loop write to its pending entry between the two is
+       not seen by the visit, and the write-back then stores the fetched
+       copy's empty pending field over it, so about 4% of the updates are
+       lost. With one channel running, its next visit (itself, in the next
+       block) is fetched before its own write-back and starts from stale
+       state.
+     - data corruption
+     - Pending entries and their valid bits are kept apart from the fetched
+       state and read at the cut, and a loop write beats the cut's clear in
+       the same cycle. A channel's fetch never precedes its own write-back,
+       with forwarding when fewer than three channels run.
+     - Planned: ``trk_update_offsets`` (loop writes at every cycle offset of
+       the fetch-to-write-back window) and ``trk_few_channels`` (one, two
+       and three channels), every update applied at its e+2 cut against the
+       model
+   * - T2
+     - B1I at 20.46 Msps and +42 kHz has 55 Hz of code Doppler, so 20 lanes
+       cover 2.00005 chips a clock and the chip window must step by 3 about
+       every 18 ms. A generator built for 2 chips a clock falls a chip
+       behind and the correlation collapses. Weil and memory codes exceed
+       one chip a clock in the same way, and a half-chip step adds to it.
+     - wrong result
+     - The generator advances up to 3 chips a clock for LFSR codes and 2 for
+       Weil and memory codes, with a 7-chip window that includes one chip of
+       history. A start whose code word could exceed 2.5 or 1.5 chips a
+       clock is refused.
+     - Planned: ``trk_doppler_limits`` (B1I, C/A, E1C and B1C at plus and
+       minus 42 kHz with code Doppler, long enough for the extra step,
+       against the model)
+   * - T3
+     - Searching the secondary code at one phase a clock on the record path
+       costs 1,800 cycles a record for an L1C or B1C pilot. With 48 pilots
+       searching and 16 C/A channels cutting in one block, the C/A records
+       wait 86,400 cycles, past their next cut, so records are dropped and
+       updates are late.
+     - missed target
+     - A background matcher compares 8 phases a clock on snapshots of the
+       sign window, so 64 queued searches of 2,048 phases finish within
+       17,408 cycles. Its result
+       is applied when the channel's next record is taken, so the point of
+       sync depends on the records only.
+     - Planned: ``trk_secondary_load`` (48 searching pilots and 16 C/A
+       channels cutting in one block, no overrun, sync at the record the
+       model predicts, ``UPDATE_MAX`` against the specification's bound)
+   * - T4
+     - E1C with a step of -1/2 chip at a cut: the prompt moves from 0 to
+       4,091.5 chips and crosses the period end again ten samples later.
+       This makes a second cut in the visit, a dropped 10-sample record, a
+       double epoch count (a 4 ms jump of the reported code phase) and a
+       slipped CS25 wipe-off.
+     - wrong result
+     - The step is a signed offset of the new epoch's start, so -1/2 makes
+       the epoch C + 1/2 chips long and +1/2 makes it C - 1/2, with no
+       second crossing. The window keeps one chip of history.
+     - Planned: ``trk_bump_step_edges`` (both step signs, with the cut in
+       the first and in the last clock of a visit; epoch count, code-phase
+       measurement and secondary wipe-off against the model)
+   * - T5
+     - 64 channels cut in one block. Firmware stops channel 63 and restarts
+       it on a new satellite two blocks later, before the loops reach the
+       old run's interval at about 9,600 cycles. The old interval then
+       overwrites the new run's loop state and pending words, so the new run
+       starts at the old satellite's Doppler and never locks.
+     - wrong result
+     - A 2-bit run tag per channel increments at each start and travels with
+       records, intervals, search results and updates. Sync, the loops and
+       the correlator drop every item with a stale tag.
+     - Planned: ``trk_restart_in_flight`` (stop and restart while the
+       channel's record, interval and update are each still queued; the new
+       run's records and words against the model)
