@@ -1,0 +1,351 @@
+// Shared parameters and types of the tracking engine
+
+`ifndef MRJ_TRK_CHANNELS
+`define MRJ_TRK_CHANNELS 64
+`endif
+`ifndef MRJ_TRK_LANES
+`define MRJ_TRK_LANES 20
+`endif
+
+// The package carries the widths of every unit and build, and a build or a
+// lint run of the package alone leaves some of them unused
+/* verilator lint_off UNUSEDPARAM */
+
+package mrj_trk_pkg;
+
+  // Build size
+  localparam int unsigned NumChannels = `MRJ_TRK_CHANNELS;
+  localparam int unsigned NumLanes = `MRJ_TRK_LANES;
+  localparam int unsigned ChannelW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
+
+  // Time base
+  localparam int unsigned BlockCycles = 2640;
+  localparam int unsigned VisitClocks = 33;
+  localparam int unsigned VisitClocksCut = VisitClocks + 1;
+  localparam int unsigned MaxBlockSamples = VisitClocks * NumLanes;
+  localparam int unsigned BlockPosW = $clog2(MaxBlockSamples);
+  localparam int unsigned SampleCountW = 32;
+  localparam int unsigned TicPeriodW = 24;
+  localparam int unsigned TicIndexW = 8;
+
+  // Bounds that the units guarantee
+  localparam int unsigned VisitOverheadMax = 16;
+  localparam int unsigned UpdateCyclesMax = 16384;
+  localparam int unsigned SearchCyclesMax = 17408;
+  localparam int unsigned ApbWaitMax = 128;
+
+  // Sample and correlator widths
+  localparam int unsigned SampleW = 4;
+  localparam int unsigned MixW = 5;
+  localparam int unsigned NumTaps = 5;
+  localparam int unsigned CorrW = 22;
+  localparam int unsigned MaxCohEpochs = 20;
+  localparam int unsigned EpochsW = 5;
+  localparam int unsigned IntervalW = 27;
+
+  // NCOs and code phase
+  localparam int unsigned CarrW = 32;
+  localparam int unsigned ChipW = 14;
+  localparam int unsigned CodeFracW = 32;
+  localparam int unsigned CodeWordW = 33;
+  localparam int unsigned EpochW = 32;
+  localparam int unsigned OffsetW = 5;
+  localparam int unsigned RatioW = 24;
+  localparam int unsigned MinCodeLen = 128;
+  localparam int unsigned EpochMsW = 5;
+
+  // Start check: lanes times the clamped code word, in units of 2^-32 chip
+  localparam logic [38:0] ChipsPerClockLfsr = 39'd5 << 31;
+  localparam logic [38:0] ChipsPerClockOther = 39'd3 << 31;
+  localparam int unsigned CodeClampShift = 10;
+
+  // Code sources
+  localparam int unsigned CodeChipsMax = 16383;
+  localparam int unsigned MemSlots = 16;
+  localparam int unsigned MemSlotW = 4;
+  localparam int unsigned MemCodeChips = 4096;
+  localparam int unsigned SecSlots = 8;
+  localparam int unsigned SecSlotW = 3;
+  localparam int unsigned SecChips = 2048;
+  localparam int unsigned SecLenW = 12;
+  localparam int unsigned SecWindowMax = 32;
+  localparam int unsigned SecErrorsW = 5;
+  localparam int unsigned ResidueTables = 2;
+  localparam int unsigned ResidueEntries = 16384;
+
+  // Sync
+  localparam int unsigned BitLenW = 5;
+  localparam int unsigned HistW = 8;
+  localparam int unsigned BumpW = 8;
+  localparam int unsigned DataBits = 32;
+  localparam int unsigned DataFifoDepth = 32;
+
+  // Loops
+  localparam int unsigned NumProfiles = 4;
+  localparam int unsigned ProfileW = 2;
+  localparam int unsigned CoefMantW = 16;
+  localparam int unsigned CoefShiftW = 6;
+  localparam int unsigned AngleW = 16;
+  localparam int unsigned CordicIters = 16;
+  localparam int unsigned CordicAngleW = 20;
+  localparam int unsigned DiscW = 17;
+  localparam int unsigned LockW = 17;
+  localparam int unsigned LockThreshW = 16;
+  localparam int unsigned PlShiftW = 4;
+  localparam int unsigned Cn0LogW = 4;
+  localparam int unsigned LossCountW = 8;
+  localparam int unsigned Cn0W = 10;
+  localparam int unsigned Cn0Offset = 240;
+  localparam int unsigned Cn0Scale = 24660;
+  localparam int unsigned LoopStateW = 64;
+  localparam int unsigned LoopSatExp = 62;
+  localparam int unsigned RunTagW = 2;
+
+  // APB
+  localparam int unsigned ApbAddrW = 16;
+  localparam int unsigned ApbDataW = 32;
+  localparam logic [31:0] IdValue = 32'h4D52_4A54;
+
+  typedef enum logic [1:0] {
+    RATE_20M46 = 2'd0,
+    RATE_4M092 = 2'd1,
+    RATE_2M046 = 2'd2
+  } trk_rate_e;
+
+  typedef enum logic [1:0] {
+    TRK_CODE_LFSR   = 2'd0,
+    TRK_CODE_WEIL   = 2'd1,
+    TRK_CODE_MEMORY = 2'd2
+  } trk_code_src_e;
+
+  typedef enum logic {
+    COMP_DATA  = 1'b0,
+    COMP_PILOT = 1'b1
+  } trk_component_e;
+
+  typedef enum logic {
+    TRK_WEIL_INSERT   = 1'b0,
+    TRK_WEIL_TRUNCATE = 1'b1
+  } trk_weil_mode_e;
+
+  typedef enum logic [1:0] {
+    CH_STOPPED  = 2'd0,
+    CH_ARMED    = 2'd1,
+    CH_RUNNING  = 2'd2,
+    CH_STOPPING = 2'd3
+  } trk_chan_state_e;
+
+  typedef enum logic {
+    LOOP_PULL_IN = 1'b0,
+    LOOP_TRACK   = 1'b1
+  } trk_loop_state_e;
+
+  typedef enum logic [1:0] {
+    STEP_NONE       = 2'd0,
+    STEP_PLUS_HALF  = 2'd1,
+    STEP_MINUS_HALF = 2'd2
+  } trk_step_e;
+
+  // Correlator taps, in record order
+  typedef enum logic [2:0] {
+    TAP_VE = 3'd0,
+    TAP_E  = 3'd1,
+    TAP_P  = 3'd2,
+    TAP_L  = 3'd3,
+    TAP_VL = 3'd4
+  } trk_tap_e;
+
+  // Bit positions of CH_EVENTS
+  typedef enum logic [2:0] {
+    EV_START_LATE     = 3'd0,
+    EV_BIT_SYNC       = 3'd1,
+    EV_SEC_SYNC       = 3'd2,
+    EV_PHASE_LOCK     = 3'd3,
+    EV_LOSS_OF_LOCK   = 3'd4,
+    EV_RECORD_OVERRUN = 3'd5,
+    EV_LOOP_OVERRUN   = 3'd6,
+    EV_STOPPED        = 3'd7
+  } trk_event_e;
+
+  localparam int unsigned NumEvents = 8;
+
+  // Bit positions of IRQ_STATUS
+  typedef enum logic [2:0] {
+    IRQ_TIC            = 3'd0,
+    IRQ_DATA           = 3'd1,
+    IRQ_CHANNEL        = 3'd2,
+    IRQ_ERROR          = 3'd3,
+    IRQ_RECORD_OVERRUN = 3'd4,
+    IRQ_LOOP_OVERRUN   = 3'd5,
+    IRQ_DATA_OVERFLOW  = 3'd6,
+    IRQ_SAMPLE_OVERRUN = 3'd7
+  } trk_irq_e;
+
+  // Refusal reasons reported in ERR_CODE
+  typedef enum logic [3:0] {
+    TRK_ERR_NONE          = 4'd0,
+    TRK_ERR_FIELD         = 4'd1,
+    TRK_ERR_BUSY          = 4'd2,
+    TRK_ERR_CONFIG        = 4'd3,
+    TRK_ERR_SLOT_USED     = 4'd4,
+    TRK_ERR_TABLE_BUSY    = 4'd5,
+    TRK_ERR_TABLE_INVALID = 4'd6,
+    TRK_ERR_UNMAPPED      = 4'd7,
+    TRK_ERR_READ_ONLY     = 4'd8,
+    TRK_ERR_DATA_EMPTY    = 4'd9
+  } trk_err_e;
+
+  typedef logic [NumEvents-1:0] trk_events_t;
+
+  typedef struct packed {
+    logic [ChipW-1:0] taps;
+    logic [ChipW-1:0] init;
+    logic [ChipW-1:0] out_mask;
+    logic [ChipW-1:0] short_len;
+  } trk_lfsr_cfg_t;
+
+  typedef struct packed {
+    logic [CoefMantW-1:0]  mant;
+    logic [CoefShiftW-1:0] shift;
+  } trk_coef_t;
+
+  typedef struct packed {
+    trk_coef_t kp0;
+    trk_coef_t kp1;
+    trk_coef_t kp2;
+    trk_coef_t kf1;
+    trk_coef_t kf2;
+    trk_coef_t kc0;
+    trk_coef_t kc1;
+  } trk_profile_t;
+
+  // Lock detector settings, global
+  typedef struct packed {
+    logic [PlShiftW-1:0]           pl_shift;
+    logic [Cn0LogW-1:0]            cn0_log2;
+    logic [LossCountW-1:0]         loss_count;
+    logic signed [LockThreshW-1:0] pl_lock;
+    logic signed [LockThreshW-1:0] pl_loss;
+    logic [Cn0W-1:0]               cn0_loss;
+  } trk_lock_cfg_t;
+
+  // Channel configuration, written while the channel is stopped
+  typedef struct packed {
+    trk_code_src_e           code_src;
+    logic                    boc;
+    trk_component_e          component;
+    trk_weil_mode_e          weil_mode;
+    logic                    weil_table;
+    logic [MemSlotW-1:0]     mem_slot;
+    logic [SecSlotW-1:0]     sec_slot;
+    logic [ChipW-1:0]        code_len;
+    trk_lfsr_cfg_t           lfsr_a;
+    trk_lfsr_cfg_t           lfsr_b;
+    logic [ChipW-1:0]        weil_index;
+    logic [ChipW-1:0]        weil_pos;
+    logic [SecLenW-1:0]      sec_len;
+    logic [SecErrorsW-1:0]   sec_errors;
+    logic [BitLenW-1:0]      bit_len;
+    logic [EpochsW-1:0]      coh_epochs;
+    logic [HistW-1:0]        bit_count;
+    logic [HistW-1:0]        bit_margin;
+    logic [OffsetW-1:0]      offset_near;
+    logic [OffsetW-1:0]      offset_far;
+    logic [ProfileW-1:0]     profile_pull_in;
+    logic [ProfileW-1:0]     profile_track;
+    logic [EpochMsW-1:0]     epoch_ms;
+    logic [BumpW-1:0]        bump_window;
+    logic [BumpW-1:0]        bump_count;
+    logic [RatioW-1:0]       aid_ratio;
+    logic [CarrW-1:0]        carr_word;
+    logic [CodeWordW-1:0]    code_word;
+    logic [ChipW-1:0]        start_chip;
+    logic [CodeFracW-1:0]    start_frac;
+    logic [SampleCountW-1:0] start_sample;
+  } trk_chan_cfg_t;
+
+  // Sequencer to codegen and corr, one a visit
+  typedef struct packed {
+    logic [ChannelW-1:0]  channel;
+    logic [RunTagW-1:0]   tag;
+    logic                 first;
+    logic [BlockPosW-1:0] first_sample;
+    logic                 tic;
+    logic                 last;
+  } trk_visit_t;
+
+  typedef struct packed {
+    logic signed [CorrW-1:0] i;
+    logic signed [CorrW-1:0] q;
+  } trk_corr_iq_t;
+
+  typedef struct packed {
+    logic signed [IntervalW-1:0] i;
+    logic signed [IntervalW-1:0] q;
+  } trk_int_iq_t;
+
+  // Corr to sync at a cut, sums indexed by trk_tap_e
+  typedef struct packed {
+    logic [ChannelW-1:0]        channel;
+    logic [RunTagW-1:0]         tag;
+    logic [EpochW-1:0]          epoch;
+    trk_corr_iq_t [NumTaps-1:0] sums;
+  } trk_record_t;
+
+  // Sync to loops, one a coherent interval
+  typedef struct packed {
+    logic [ChannelW-1:0]       channel;
+    logic [RunTagW-1:0]        tag;
+    logic [EpochW-1:0]         last_epoch;
+    logic [EpochsW-1:0]        epochs;
+    logic                      four_quadrant;
+    trk_int_iq_t [NumTaps-1:0] sums;
+  } trk_interval_t;
+
+  // Loops to corr, held in the pending entry until the cut of target_epoch
+  typedef struct packed {
+    logic [ChannelW-1:0]  channel;
+    logic [RunTagW-1:0]   tag;
+    logic [EpochW-1:0]    target_epoch;
+    logic [CarrW-1:0]     carr_word;
+    logic [CodeWordW-1:0] code_word;
+    trk_step_e            step;
+    trk_loop_state_e      loop_state;
+    logic [Cn0W-1:0]      cn0;
+  } trk_update_t;
+
+  // Channel state at the first sample of a TIC block
+  typedef struct packed {
+    logic                 valid;
+    logic [TicIndexW-1:0] tic_index;
+    trk_loop_state_e      loop_state;
+    logic [Cn0W-1:0]      cn0;
+    logic [EpochW-1:0]    epoch;
+    logic [ChipW-1:0]     chip;
+    logic [CodeFracW-1:0] frac;
+    logic [CarrW-1:0]     carr_cycles;
+    logic [CarrW-1:0]     carr_phase;
+    logic [CarrW-1:0]     carr_word;
+    logic [CodeWordW-1:0] code_word;
+  } trk_meas_t;
+
+  // Sync to ctrl, one data FIFO entry
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    logic [RunTagW-1:0]  tag;
+    logic [EpochW-1:0]   epoch;
+    logic [DataBits-1:0] bits;
+  } trk_data_word_t;
+
+  function automatic int unsigned rate_lanes(trk_rate_e rate);
+    case (rate)
+      RATE_20M46: return 20;
+      RATE_4M092: return 4;
+      default:    return 2;
+    endcase
+  endfunction
+
+endpackage
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,1 @@
+rtl/trk/mrj_trk_pkg.sv
