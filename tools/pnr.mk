@@ -1,6 +1,7 @@
 # Layout of the 32-branch build with gatesyn, laypnr under OpenROAD-flow-scripts, and eqcheck
 
 PNR_OUT ?= $(BUILD)/pnr
+PNR_THREADS = $(or $(NUM_CORES),$(shell nproc))
 PNR_LIST := rtl/pnr.f
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SYNTH = $(PNR_OUT)/synth
@@ -17,7 +18,7 @@ PNR_LEFS = $(PNR_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef $(PNR_KIT)/sg13g2_stdce
   $(foreach macro,$(PNR_MACROS),$(PNR_KIT)/sg13g2_sram/lef/$(macro).lef)
 
 PNR_GATESYN = gatesyn --top mrj_top $(addprefix --lib ,$(PNR_LIBS)) $(addprefix --lef ,$(PNR_LEFS)) \
-  --sdc syn/mrj.sdc --same-polarity --threads $(shell nproc) -D MRJ_IHP_MACROS -f $(PNR_LIST)
+  --sdc syn/mrj.sdc --same-polarity --threads $(PNR_THREADS) -D MRJ_IHP_MACROS -f $(PNR_LIST)
 
 PNR_FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_FLOW)) \

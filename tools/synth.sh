@@ -102,9 +102,10 @@ write_script() {
   echo "report_checks"
 }
 
+# SYNTH_NETLIST_ONLY=1 makes the flat netlist alone and reads no figures
 runs=(flat)
 pids=()
-if [[ ${#keep[@]} -gt 0 ]]; then
+if [[ ${#keep[@]} -gt 0 && ${SYNTH_NETLIST_ONLY:-0} != 1 ]]; then
   runs+=(kept)
 fi
 for run in "${runs[@]}"; do
@@ -128,6 +129,11 @@ for index in "${!runs[@]}"; do
   echo "synthesis $run:"
   grep -E '^(ERROR|Warning|Note):' "$out/$run/synth.log" | cut -c1-300
 done
+
+if [[ ${SYNTH_NETLIST_ONLY:-0} == 1 ]]; then
+  echo "synth: netlist in $out/flat/netlist.v, figures not read"
+  exit 0
+fi
 
 report=(--top "$top" --branches "$branches" --timing "$out/flat" --counts "$out/${runs[-1]}")
 for lib in "${libs[@]}"; do
