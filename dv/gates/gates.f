@@ -1,0 +1,3 @@
++incdir+rtl/common
+rtl/common/mrj_pkg.sv
+dv/gates/mrj_sram_model.sv
