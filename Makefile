@@ -10,6 +10,7 @@ TRK_TOP :=
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gates.mk
 include formal/formal.mk
 
 # Verilator runs of the same testbenches, for coverage and the long GPS case
@@ -18,7 +19,7 @@ export SIM_RUN_VERILATOR
 
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test test-unit test-model elab synth coverage mutants trials gps-cycles clean
+.PHONY: all lint test test-unit test-model elab synth coverage mutants trials gps-cycles gates clean
 
 all: lint test elab
 
