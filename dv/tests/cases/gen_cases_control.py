@@ -51,9 +51,13 @@ class Case(base.Case):
 # Abort sweeps
 
 def abort_sweep(case, job, buffer, starts, ends, follow, queued_every=3):
-    """Measure one unaborted run of job, then abort it at each offset and run follow after."""
+    """Measure one unaborted run of job, then abort it at each offset and run follow after.
+
+    follow may be a list of jobs, taken in turn.
+    """
     result = model.run_job(buffer, job, case.nb)
-    follow_result = model.run_job(buffer, follow, case.nb)
+    follows = follow if isinstance(follow, list) else [follow]
+    follow_results = [model.run_job(buffer, other, case.nb) for other in follows]
     timeout = job_cycles(job, case.nb)
     case.write(IRQ_ENABLE, IRQ_RESULT)
 
@@ -66,6 +70,8 @@ def abort_sweep(case, job, buffer, starts, ends, follow, queued_every=3):
 
     offsets = [("push", n) for n in starts] + [("end", n) for n in ends]
     for index, (reference, offset) in enumerate(offsets):
+        follow = follows[index % len(follows)]
+        follow_result = follow_results[index % len(follows)]
         case.comment(f"abort at {reference} {offset}")
         case.write(IRQ_STATUS, IRQ_RESULT)
         case.push(job, runs_to_end=False)
@@ -256,6 +262,100 @@ def case_abort_weil(nb):
     ends = [3, 30, 300, 1500]
     abort_sweep(case, job, samples, starts, ends, follow)
     case.read(0x030, 0x80000000 | 1021)
+    return case
+
+
+# SCPC aborts
+
+SCPC_FS_HZ = 4.092e6
+SCPC_SEG_LEN, SCPC_SEG_COUNT = 128, 8
+SCPC_PHASE = 25.0
+# Spans measured at the ports (SCPC against sine only, L = 4 against L = 8, three first phases):
+# a half takes 29 cycles to start and M + 10 cycles a segment, and the seek one cycle a chip
+SCPC_HALF_START, SCPC_SEGMENT_EXTRA = 29, 10
+SCPC_SEGMENT = SCPC_SEG_LEN + SCPC_SEGMENT_EXTRA
+SCPC_HALF = SCPC_HALF_START + SCPC_SEG_COUNT * SCPC_SEGMENT
+
+
+def scpc_job(tag, **fields):
+    values = dict(subcarrier=1, scpc=1, code_start=model.code_word(base.CHIP_RATE_HZ, SCPC_FS_HZ),
+                  seg_len=SCPC_SEG_LEN, seg_count=SCPC_SEG_COUNT, fft_size=16, freq_count=1,
+                  freq_step_bins=8, phase_start=40, phase_count=32, carr_start=0, carr_step=0,
+                  coh_shift=1, nc_shift=8)
+    values.update(fields)
+    return ca_job(7, tag, **values)
+
+
+def scpc_setup(case):
+    """Capture, the SCPC job, its follow jobs and the estimated end of the sine half."""
+    samples = model.signal.make_samples(SCPC_SEG_LEN * SCPC_SEG_COUNT, SCPC_FS_HZ,
+                                        model.codes.ca_chips(7), base.CHIP_RATE_HZ, SCPC_PHASE,
+                                        1500.0, 50.0, 240, subcarrier="sine")
+    case.capture("capture.hex", samples)
+    job = scpc_job(case.tag())
+    # Another seek, sine alone, cosine alone and SCPC with the cosine field, so that a half or
+    # replica left over from the abort shows
+    follows = [scpc_job(case.tag(), phase_start=30), scpc_job(case.tag(), scpc=0),
+               scpc_job(case.tag(), scpc=0, subcarrier=2), scpc_job(case.tag(), subcarrier=2)]
+    for other in [job] + follows:
+        result = model.run_job(samples, other, case.nb)
+        check_clean(result, case.name)
+        if other.scpc or other.subcarrier == 1:
+            expect_detection(case.name, result, 2 * SCPC_PHASE, base.CA_LEN)
+    sine_end = job.phase_start // 2 + SCPC_HALF
+    return samples, job, follows, sine_end
+
+
+def case_abort_scpc_sine(nb):
+    case = Case("ctl_abort_scpc_sine", nb, "abort of an SCPC job in its sine half: seek, prefill, "
+                "replay and dumps")
+    samples, job, follows, sine_end = scpc_setup(case)
+    fourth_dump = sine_end - SCPC_HALF + SCPC_HALF_START + 4 * SCPC_SEGMENT - SCPC_SEGMENT_EXTRA
+    starts = [2, 4, 7, 11, 16, 22, 29, 37, 46, 58, 75, 100, 140, 190, 260, 350, 460]
+    starts += list(range(fourth_dump - 12, fourth_dump + 15))
+    starts += [700, 810, 930, 1010, 1060]
+    abort_sweep(case, job, samples, starts, [], follows)
+    return case
+
+
+def case_abort_scpc_boundary(nb):
+    case = Case("ctl_abort_scpc_boundary", nb, "abort of an SCPC job at every cycle from the last "
+                "segment of the sine half to the first segment of the cosine half")
+    samples, job, follows, sine_end = scpc_setup(case)
+    case.write(IRQ_ENABLE, IRQ_RESULT)
+    shorter = SCPC_SEG_COUNT // 2
+    spans = [("sine alone", follows[1]),
+             (f"SCPC with L = {shorter}", job.copy(tag=case.tag(), seg_count=shorter)),
+             (f"sine alone with L = {shorter}", follows[1].copy(tag=case.tag(), seg_count=shorter)),
+             ("SCPC from phase 0", job.copy(tag=case.tag(), phase_start=0)),
+             ("SCPC from phase 400", job.copy(tag=case.tag(), phase_start=400))]
+    for label, other in spans:
+        result = model.run_job(samples, other, nb)
+        check_clean(result, case.name)
+        case.comment(f"span of {label}, against the SCPC span below")
+        case.write(IRQ_STATUS, IRQ_RESULT)
+        case.push(other)
+        case.add(f"SPAN {job_cycles(other, nb)}")
+        case.cycles += job_cycles(other, nb)
+        case.expect(result)
+    case.comment(f"the sine half ends near push {sine_end}")
+    starts = list(range(sine_end - 60, sine_end + 80))
+    abort_sweep(case, job, samples, starts, [], follows)
+    return case
+
+
+def case_abort_scpc_cosine(nb):
+    case = Case("ctl_abort_scpc_cosine", nb, "abort of an SCPC job in its cosine half, while the "
+                "back end still holds the sine half, and in the back end of the cosine half")
+    samples, job, follows, sine_end = scpc_setup(case)
+    # The reader streams the sine half to the FFT during the first four segments or so
+    second_dump = sine_end + SCPC_HALF_START + 2 * SCPC_SEGMENT - SCPC_SEGMENT_EXTRA
+    starts = [sine_end + 100, sine_end + 170]
+    starts += list(range(second_dump - 12, second_dump + 15))
+    starts += [sine_end + 380, sine_end + 560, sine_end + 700, sine_end + 850, sine_end + 990,
+               sine_end + SCPC_HALF - 40]
+    ends = [0, 1, 2, 3, 5, 8, 13, 21, 34, 55, 89, 144, 233, 377, 500, 610, 680]
+    abort_sweep(case, job, samples, starts, ends, follows)
     return case
 
 
@@ -941,6 +1041,7 @@ def traffic_case(seed, steps):
 
 CASES = [
     case_abort_l16, case_abort_l40, case_abort_multi, case_abort_weil, case_abort_capture,
+    case_abort_scpc_sine, case_abort_scpc_boundary, case_abort_scpc_cosine,
     case_code_change, case_errors, case_reset,
     case_grid_tiled, case_grid_aided, traffic_case(1, 50), traffic_case(2, 50), traffic_case(3, 50),
     traffic_case(4, 50),
