@@ -2,6 +2,7 @@
 """Write the top-level test cases (script and sample files) from the bit-true model."""
 
 import argparse
+import math
 import os
 import random
 import shutil
@@ -773,6 +774,37 @@ def case_gps_timing(nb):
     return case
 
 
+def case_gps_trial(nb):
+    case = Case("gps_trial", nb, "GPS search in the trial setup and its cycle count against 7,200,000")
+    seg_len, seg_count, size, step = 512, 32, 64, 32
+    bin_hz = FS_HZ / (seg_len * size)
+    point_hz = step * bin_hz
+    points = math.ceil(2 * 42000.0 / point_hz)
+    first = -points * point_hz / 2 + step / 2 * bin_hz
+
+    # Code Doppler follows each point, as in the trials
+    def code(freq_hz):
+        return model.code_word(CHIP_RATE_HZ * (1 + freq_hz / model.signal.L1_HZ), FS_HZ)
+
+    job = ca_job(23, case.tag(), seg_len=seg_len, seg_count=seg_count, fft_size=size,
+                 freq_count=points, freq_step_bins=step, phase_start=0, phase_count=2 * CA_LEN,
+                 carr_start=model.carrier_word(first, FS_HZ),
+                 carr_step=model.carrier_word(point_hz, FS_HZ), code_start=code(first),
+                 code_step=code(first + point_hz) - code(first), coh_shift=3, nc_shift=6,
+                 excl_phase=3, excl_bin=4)
+    assert points == 43 and job.push_error(nb) == 0
+    count = seg_len * seg_count
+    samples = ca_samples(23, count, 287.6, -27310.0, 45.0, 151)
+    result = model.run_job(samples, job, nb)
+    check_clean(result, case.name)
+    expect_detection(case.name, result, 2 * 287.6, CA_LEN)
+    case.capture("capture.hex", samples)
+    case.push(job)
+    case.wait_result(12_000_000)
+    case.expect(result, cycles_max=7_200_000)
+    return case
+
+
 LAYOUT_BRANCHES = 32
 PRODUCT_BRANCHES = 256
 
@@ -792,6 +824,7 @@ CASES = [
     (case_result_fifo, LAYOUT_BRANCHES),
     (case_spacing40, LAYOUT_BRANCHES),
     (case_gps_timing, PRODUCT_BRANCHES),
+    (case_gps_trial, PRODUCT_BRANCHES),
 ]
 
 
