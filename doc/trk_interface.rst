@@ -174,7 +174,8 @@ sample indices.
 The block position counts the strobes from 0 to B - 1 and then wraps. The
 first strobe after reset, and the first strobe after a ``RATE`` write
 completes, is position 0 of a new block. ``BLOCK_COUNT`` counts completed
-blocks from the same points and wraps at 2^32. A block is complete when the
+blocks and wraps at 2^32. Only reset clears it, and the partial block before
+a ``RATE`` write is not counted. A block is complete when the
 strobe of its position B - 1 arrives, and that cycle is the block's
 **boundary**. Channel starts and stops, and the visit list of the block, are
 decided at its boundary (see "Channels").
@@ -266,7 +267,7 @@ Stop
 ``STOPPING``, and at the next boundary it becomes ``STOPPED`` and is not
 visited in that block or later. The last sample it processed is therefore the
 last sample of the block before. Either way the ``STOPPED`` event is set. A
-stop of a stopped channel has no effect and is not refused.
+stop of a stopped or stopping channel has no effect and is not refused.
 
 Work of the stopped run that is still in flight (a record, an interval, an
 update or a secondary-code search) is completed and can still push data words,
@@ -888,12 +889,13 @@ states carry over unchanged.
 Bump jumping
 ~~~~~~~~~~~~
 
-A BOC channel with ``BUMP.COUNT`` above 0 counts, in ``TRACK`` only, the
-intervals with ``MVE > MP`` (cE) and with ``MVL > MP`` (cL), and the intervals
-seen (cW). When cW reaches ``BUMP.WINDOW`` the update carries a step of +1
-(toward VE) when cE is at least ``BUMP.COUNT`` and above cL, a step of -1
-when cL is at least ``BUMP.COUNT`` and above cE, and no step otherwise, and
-all three counts clear. They also clear on entering ``TRACK``.
+A BOC channel with ``BUMP.COUNT`` above 0 counts, while its loop state
+before the interval is ``TRACK``, the intervals with ``MVE > MP`` (cE) and
+with ``MVL > MP`` (cL), and the intervals seen (cW). When cW reaches
+``BUMP.WINDOW`` the update carries a step of +1 (toward VE) when cE is at
+least ``BUMP.COUNT`` and above cL, a step of -1 when cL is at least
+``BUMP.COUNT`` and above cE, and no step otherwise, and all three counts
+clear. They also clear on entering ``TRACK``.
 
 Loop updates
 ~~~~~~~~~~~~
@@ -1193,6 +1195,7 @@ read 0 when the FIFO is empty.
 be written only while no channel is active, and a write at any other time is
 refused with ``ERR_BUSY``. A ``RATE`` value of 3, or one whose P exceeds
 ``NL``, and a ``LOCK_CFG.CN0_LOG2`` above 8 are refused with ``ERR_FIELD``.
+A write that is refused for both reasons reports ``ERR_BUSY``.
 ``TIC_PERIOD``, ``EVENT_MASK`` and ``IRQ_ENABLE`` can be written at any
 time.
 
