@@ -41,7 +41,7 @@ lint:
 test: test-model test-unit
 
 test-model:
-	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) -m pytest -q dv/model dv/trk_model
 
 test-unit:
 	$(PYTHON) dv/run.py --build $(BUILD)/tests
