@@ -26,6 +26,11 @@
 `define MRJ_COVER(NAME, PROP) \
   NAME : cover property (@(posedge clk_i) disable iff (!rst_ni) (PROP));
 
+// Deferred immediate check, for blocks that no clock reaches
+`define MRJ_ASSERT_FINAL(NAME, COND) \
+  NAME : assert final (COND) \
+  else $error("%m: %s failed", `"NAME`");
+
 // Elaboration check on parameters
 `define MRJ_STATIC_ASSERT(NAME, COND) \
   if (!(COND)) begin : NAME \
@@ -38,6 +43,7 @@
 `define MRJ_ASSERT_KNOWN(NAME, SIG)
 `define MRJ_ASSERT_STABLE(NAME, VALID, READY, DATA)
 `define MRJ_COVER(NAME, PROP)
+`define MRJ_ASSERT_FINAL(NAME, COND)
 `define MRJ_STATIC_ASSERT(NAME, COND)
 
 `endif

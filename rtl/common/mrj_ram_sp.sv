@@ -48,4 +48,9 @@ module mrj_ram_sp #(
     );
   end
 
+  `MRJ_ASSERT_KNOWN(ReqKnown, req_i)
+  `MRJ_ASSERT(RequestKnown, req_i |-> !$isunknown({we_i, addr_i}))
+  `MRJ_ASSERT(WriteDataKnown, req_i && we_i |-> !$isunknown(wdata_i))
+  `MRJ_ASSERT(AddrInRange, req_i |-> 32'(addr_i) < Words)
+
 endmodule

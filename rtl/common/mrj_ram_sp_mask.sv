@@ -93,6 +93,8 @@ module mrj_ram_sp_mask #(
   assign unused_reset = rst_ni;
 
   `MRJ_ASSERT_KNOWN(ReqKnown, req_i)
+  `MRJ_ASSERT(RequestKnown, req_i |-> !$isunknown({we_i, addr_i}))
+  `MRJ_ASSERT(WriteDataKnown, req_i && we_i |-> !$isunknown({bmask_i, wdata_i & bmask_i}))
   `MRJ_ASSERT(AddrInRange, req_i |-> 32'(addr_i) < Words)
 
 endmodule

@@ -23,5 +23,8 @@ module mrj_rst_sync #(
   assign rst_no = sync_q[Stages-1];
 
   `MRJ_STATIC_ASSERT(StagesAtLeastTwo, Stages >= 2)
+  `MRJ_ASSERT_KNOWN(ResetOutKnown, rst_no)
+  `MRJ_ASSERT(HeldAfterRelease, !$past(rst_ni) |-> !rst_no)
+  `MRJ_ASSERT(ReleaseAfterStages, $rose(rst_no) |-> $past(rst_ni, Stages))
 
 endmodule

@@ -34,4 +34,11 @@ module mrj_corr_requant
 
   `MRJ_STATIC_ASSERT(RoundWidth, $bits(round_i) == SumW)
 
+  // No clock reaches this block, so these checks are deferred immediate
+  // assertions that skip unknown inputs, as before the first reset.
+  `MRJ_ASSERT_FINAL(RoundMatchesShift, $isunknown(shift_i)
+                    || round_i == ((shift_i == '0) ? '0 : SumW'(1) <<< (shift_i - 4'd1)))
+  `MRJ_ASSERT_FINAL(CohKnown, $isunknown({acc_i, shift_i, round_i}) || !$isunknown(coh_o))
+  `MRJ_ASSERT_FINAL(CohSymmetric, $isunknown(coh_o) || coh_o >= -CohW'(CohMax))
+
 endmodule

@@ -43,9 +43,16 @@ def main():
         lines.append(f"        re_o = {literal(re)};")
         lines.append(f"        im_o = {literal(im)};")
         lines.append("      end")
+    bound = literal(SCALE)
     lines += [
         "    endcase",
         "  end",
+        "",
+        "  // No clock reaches this table, so these checks are deferred immediate",
+        "  // assertions that skip an unknown index, as before the first reset.",
+        "  `MRJ_ASSERT_FINAL(ResultKnown, $isunknown(index_i) || !$isunknown({re_o, im_o}))",
+        f"  `MRJ_ASSERT_FINAL(RealInRange, $isunknown(index_i) || re_o >= -{bound} && re_o <= {bound})",
+        f"  `MRJ_ASSERT_FINAL(ImaginaryInRange, $isunknown(index_i) || im_o >= -{bound} && im_o <= 0)",
         "",
         "endmodule",
         "",

@@ -141,4 +141,10 @@ module mrj_fft_twiddle (
     endcase
   end
 
+  // No clock reaches this table, so these checks are deferred immediate
+  // assertions that skip an unknown index, as before the first reset.
+  `MRJ_ASSERT_FINAL(ResultKnown, $isunknown(index_i) || !$isunknown({re_o, im_o}))
+  `MRJ_ASSERT_FINAL(RealInRange, $isunknown(index_i) || re_o >= -12'sd1024 && re_o <= 12'sd1024)
+  `MRJ_ASSERT_FINAL(ImaginaryInRange, $isunknown(index_i) || im_o >= -12'sd1024 && im_o <= 0)
+
 endmodule
