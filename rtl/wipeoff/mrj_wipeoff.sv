@@ -36,13 +36,17 @@ module mrj_wipeoff
   logic signed [LevelW-1:0] cos_value, sin_value;
   logic [SectorW-1:0] sector;
 
+  // The arms assign and the function returns once, because the coverage
+  // counter of an arm that ends in return is never reached.
   function automatic logic signed [LevelW-1:0] level(logic [1:0] bits);
+    logic signed [LevelW-1:0] value;
     unique case (bits)
-      2'b00:   return 3'sd1;
-      2'b01:   return 3'sd3;
-      2'b10:   return -3'sd1;
-      default: return -3'sd3;
+      2'b00:   value = 3'sd1;
+      2'b01:   value = 3'sd3;
+      2'b10:   value = -3'sd1;
+      default: value = -3'sd3;
     endcase
+    return value;
   endfunction
 
   logic [CarrW-1:0] carr_word_d, carr_word_q;
