@@ -105,6 +105,8 @@ def main():
     parser.add_argument("--per-unit", default="", help="unit=control:datapath,... shares of the unit")
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--test", default="", help="unit=pattern|pattern,... tests that should catch each mutant")
+    parser.add_argument("--refill", action="store_true",
+                        help="draw the shares again for units already drawn, from lines not in the table")
     options = parser.parse_args()
 
     existing = []
@@ -118,11 +120,12 @@ def main():
 
     new_rows = []
     for unit in options.units.split(","):
-        if unit in drawn_units:
+        if unit in drawn_units and not options.refill:
             print(f"{unit}: already drawn, left as it is")
             continue
         control, datapath = (int(n) for n in shares.get(unit, "2:2").split(":"))
-        pool = candidates(unit)
+        taken = {(row["file"], row["old"]) for row in existing}
+        pool = [row for row in candidates(unit) if (row[0], row[2].strip()) not in taken]
         wanted = {"control": control, "datapath": datapath}
         for kind in ("control", "datapath"):
             picked = shuffled([row for row in pool if row[4] == kind], options.seed + next_id)[:wanted[kind]]

@@ -12,7 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ACTIVE = os.path.join(ROOT, "dv", "mutants", "active_units.txt")
-COPIED = ["rtl", "dv", "lint", "tools", "Makefile"]
+COPIED = ["rtl", "dv", "formal", "lint", "tools", "Makefile"]
 
 
 def active_units():
@@ -31,6 +31,46 @@ def previous_line(lines, number):
     while index >= 0 and not lines[index].strip():
         index -= 1
     return words(lines[index]) if index >= 0 else ""
+
+
+def build_sources(base, listing):
+    """Defines and absolute source paths of a file list, nested lists included."""
+    defines, sources = [], []
+    with open(os.path.join(base, listing)) as handle:
+        for item in handle.read().split():
+            if item.startswith("+define+"):
+                defines.append("-D " + item[len("+define+"):])
+            elif item.startswith("+incdir+"):
+                defines.append("-I " + os.path.join(base, item[len("+incdir+"):]))
+            elif item.endswith(".f"):
+                more_defines, more_sources = build_sources(base, item)
+                defines += more_defines
+                sources += more_sources
+            elif item != "-f":
+                sources.append(os.path.join(base, item))
+    return defines, sources
+
+
+def prove_equivalent(row, copy):
+    """Prove the mutated module equal to the original with eqy on the formal build."""
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    work = os.path.join(copy, "build", "equivalence")
+    os.makedirs(work, exist_ok=True)
+    sections = []
+    for name, base in (("gold", ROOT), ("gate", copy)):
+        defines, sources = build_sources(base, "rtl/formal.f")
+        sections.append(f"[{name}]\nread_slang -D SYNTHESIS {' '.join(defines)} "
+                        f"{' '.join(sources)} --top {module}\n"
+                        f"prep -top {module}\n")
+    config = os.path.join(work, "mutant.eqy")
+    with open(config, "w") as handle:
+        handle.write("\n".join(sections) + "\n[strategy simple]\nuse sat\ndepth 5\n")
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "run"), config], cwd=work,
+                                capture_output=True, text=True, timeout=600)
+    except subprocess.TimeoutExpired:
+        return False
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
 
 
 def run_mutant(row, build, python):
@@ -90,6 +130,8 @@ def run_mutant(row, build, python):
         verdict = "killed by the preparation check"
     elif result.returncode != 0:
         verdict = "not run"
+    elif prove_equivalent(row, copy):
+        verdict = "proved equivalent"
     else:
         verdict = "survived"
     return row, verdict, output.strip().splitlines()[-1] if output.strip() else ""
@@ -117,9 +159,9 @@ def main():
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for row, verdict, last in pool.map(lambda r: run_mutant(r, options.build, options.python), chosen):
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {verdict} ({row['test']})")
-            if not verdict.startswith("killed") and row["id"] not in waived:
+            if not verdict.startswith(("killed", "proved")) and row["id"] not in waived:
                 failures += 1
-    print(f"mutants: {len(chosen) - failures} killed, {failures} not killed")
+    print(f"mutants: {len(chosen) - failures} killed or proved equivalent, {failures} not killed")
     return 1 if failures else 0
 
 
