@@ -14,7 +14,8 @@ include tools/gates.mk
 include formal/formal.mk
 
 # Verilator runs of the same testbenches, for coverage and the long GPS case
-SIM_RUN_VERILATOR := verilator --binary --assert --timing -Wno-fatal -O3 --build-jobs 4 -Mdir {out}/obj -f {filelist} {defines} --top-module {top} -o sim > {out}/build.log 2>&1 && {out}/obj/sim +verilator+seed+{seed} {plusargs}
+VERILATOR_BINARY := verilator --binary --assert --timing -Wno-fatal -O3 --build-jobs 4
+SIM_RUN_VERILATOR := $(VERILATOR_BINARY) -Mdir {out}/obj -f {filelist} {defines} --top-module {top} -o sim > {out}/build.log 2>&1 && {out}/obj/sim +verilator+seed+{seed} {plusargs}
 export SIM_RUN_VERILATOR
 
 include dv/coverage/coverage.mk
