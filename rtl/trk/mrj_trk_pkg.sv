@@ -346,6 +346,340 @@ package mrj_trk_pkg;
     endcase
   endfunction
 
+  // Lane datapath of the correlator
+
+  localparam int unsigned LaneCountW = $clog2(NumLanes + 1);
+  localparam int unsigned LaneShiftW = $clog2(2 * NumLanes);
+  localparam int unsigned LaneChipW = 6;
+  localparam int unsigned LanePhaseW = LaneChipW + CodeFracW;
+  localparam int unsigned CarrLaneW = LaneChipW + CarrW;
+  localparam int unsigned CodeChipW = ChipW + 2;
+  localparam int unsigned WindowChips = 7;
+  localparam int unsigned ChipStepW = 2;
+  localparam int unsigned SectorW = 3;
+
+  // NCO state before a visit's first sample and after its last. The prompt
+  // phase is chip x 2^32 + frac. A crossing after the last sample of a visit
+  // is left in the state (chip of C or more), and the next visit makes the cut.
+  // The chip window starts two chips before the prompt chip with extra_history
+  // set, and one chip before it otherwise.
+  typedef struct packed {
+    logic                        extra_history;
+    logic [CarrW-1:0]            carr_cycles;
+    logic [CarrW-1:0]            carr_phase;
+    logic [CarrW-1:0]            carr_word;
+    logic signed [CodeChipW-1:0] code_chip;
+    logic [CodeFracW-1:0]        code_frac;
+    logic [CodeWordW-1:0]        code_word;
+    logic [EpochW-1:0]           epoch;
+  } trk_nco_state_t;
+
+  // Visit command of the lanes, given with the visit's first lane word
+  typedef struct packed {
+    logic [ChannelW-1:0]   channel;
+    logic [RunTagW-1:0]    tag;
+    logic [LaneCountW-1:0] lanes;
+    logic [LaneW-1:0]      skip;
+    logic [ChipW-1:0]      code_len;
+    logic                  boc;
+    logic [OffsetW-1:0]    offset_near;
+    logic [OffsetW-1:0]    offset_far;
+    trk_nco_state_t        state;
+  } trk_lane_visit_t;
+
+  // One lane word, P samples of the block in lanes 0 to P-1
+  typedef struct packed {
+    logic                             first;
+    logic                             last;
+    logic [NumLanes-1:0][SampleW-1:0] samples;
+  } trk_lane_word_t;
+
+  // Chip i is chip n0 - 1 - extra_history + i of the code, n0 the prompt chip of
+  // the clock's first sample
+  typedef logic [WindowChips-1:0] trk_chip_window_t;
+
+  // Pending entry as the lanes apply it at a cut
+  typedef struct packed {
+    logic                 valid;
+    logic [CarrW-1:0]     carr_word;
+    logic [CodeWordW-1:0] code_word;
+    trk_step_e            step;
+  } trk_lane_update_t;
+
+  typedef trk_corr_iq_t [NumTaps-1:0] trk_sums_t;
+
+  // Loop arithmetic
+
+  localparam int unsigned CordicInW = 29;
+  localparam int unsigned CordicW = 34;
+  localparam int unsigned CordicStepW = 4;
+  localparam int unsigned CordicShiftW = 5;
+  localparam int unsigned NormW = 30;
+  localparam int unsigned MagW = 32;
+  localparam int unsigned DivW = 34;
+  localparam int unsigned QuotientW = 16;
+  localparam int unsigned AluW = 72;
+  localparam int unsigned MulOperandW = 36;
+  localparam int unsigned MulDigitW = 8;
+  localparam int unsigned LogW = 13;
+  localparam int unsigned WordDeltaW = 33;
+  localparam int unsigned SumAbsW = 35;
+  localparam int unsigned SumQuadW = 36;
+  localparam int unsigned SumPowerW = 63;
+  localparam int unsigned Cn0CountW = 8;
+  localparam int unsigned Cn0Max = 1023;
+
+  // Loop state of one channel, cleared at start
+  typedef struct packed {
+    logic signed [LoopStateW-1:0] f1;
+    logic signed [LoopStateW-1:0] f2;
+    logic signed [LoopStateW-1:0] c2;
+    trk_loop_state_e              mode;
+    logic [LossCountW-1:0]        loss;
+    logic signed [LockW-1:0]      pl;
+    logic                         cn0_valid;
+    logic [Cn0W-1:0]              cn0;
+    logic [SumAbsW-1:0]           sum_abs;
+    logic signed [SumQuadW-1:0]   sum_quad;
+    logic [SumPowerW-1:0]         sum_power;
+    logic [Cn0CountW-1:0]         cn0_count;
+    logic [EpochsW-1:0]           cn0_epochs;
+    logic                         prev_valid;
+    logic [EpochW-1:0]            prev_epoch;
+    logic [EpochsW-1:0]           prev_epochs;
+    logic signed [AngleW-1:0]     prev_angle;
+    logic                         prev_four_quadrant;
+    logic [BumpW-1:0]             bump_early;
+    logic [BumpW-1:0]             bump_late;
+    logic [BumpW-1:0]             bump_seen;
+  } trk_loop_chan_t;
+
+  // Channel settings that one update reads
+  typedef struct packed {
+    logic [ProfileW-1:0]  profile_pull_in;
+    logic [ProfileW-1:0]  profile_track;
+    logic [EpochMsW-1:0]  epoch_ms;
+    logic                 bump_on;
+    logic [BumpW-1:0]     bump_window;
+    logic [BumpW-1:0]     bump_count;
+    logic [RatioW-1:0]    aid_ratio;
+    logic [CarrW-1:0]     carr_word;
+    logic [CodeWordW-1:0] code_word;
+  } trk_loop_cfg_t;
+
+  typedef struct packed {
+    logic phase_lock;
+    logic loss_of_lock;
+  } trk_loop_events_t;
+
+  // Micro-operations of the loop ALU
+  typedef enum logic [3:0] {
+    UOP_NOP,
+    UOP_ADD,
+    UOP_SUB,
+    UOP_SAT,
+    UOP_RSHR,
+    UOP_MULK,
+    UOP_LG,
+    UOP_MUL,
+    UOP_DIV,
+    UOP_WAIT_P,
+    UOP_WAIT_EL,
+    UOP_WAIT_ALL,
+    UOP_END
+  } trk_uop_e;
+
+  typedef enum logic [4:0] {
+    SRC_ZERO,
+    SRC_T0,
+    SRC_T1,
+    SRC_T2,
+    SRC_T3,
+    SRC_T4,
+    SRC_F1,
+    SRC_F2,
+    SRC_C2,
+    SRC_DW,
+    SRC_W0,
+    SRC_PL,
+    SRC_SA,
+    SRC_SQ,
+    SRC_SQ_ABS,
+    SRC_SW,
+    SRC_SW_K,
+    SRC_EP,
+    SRC_EF,
+    SRC_CODE,
+    SRC_LOCK,
+    SRC_ME,
+    SRC_ML,
+    SRC_I_ABS,
+    SRC_Q_ABS,
+    SRC_Q_SIGN,
+    SRC_LOCK_A,
+    SRC_LOCK_B_ABS,
+    SRC_EPOCHS,
+    SRC_CN0_OFFSET
+  } trk_src_e;
+
+  typedef enum logic [4:0] {
+    DST_NONE,
+    DST_T0,
+    DST_T1,
+    DST_T2,
+    DST_T3,
+    DST_T4,
+    DST_F1,
+    DST_F2,
+    DST_C2,
+    DST_DW,
+    DST_WORD,
+    DST_PL,
+    DST_SA,
+    DST_SQ,
+    DST_SW,
+    DST_CODE,
+    DST_LOCK
+  } trk_dst_e;
+
+  typedef enum logic [2:0] {
+    MUL_SAME,
+    MUL_MANT,
+    MUL_EPOCHS,
+    MUL_AID,
+    MUL_CN0_SCALE,
+    MUL_EPOCH_MS
+  } trk_mul_src_e;
+
+  typedef enum logic [1:0] {
+    AMT_COEF,
+    AMT_PL,
+    AMT_16,
+    AMT_32
+  } trk_amount_e;
+
+  typedef enum logic [2:0] {
+    COEF_KP0,
+    COEF_KP1,
+    COEF_KP2,
+    COEF_KF1,
+    COEF_KF2,
+    COEF_KC0,
+    COEF_KC1
+  } trk_coef_e;
+
+  typedef enum logic [1:0] {
+    WHEN_ALWAYS,
+    WHEN_CN0,
+    WHEN_ESTIMATE
+  } trk_when_e;
+
+  typedef struct packed {
+    trk_uop_e     op;
+    trk_when_e    when;
+    trk_dst_e     dst;
+    trk_src_e     a;
+    trk_src_e     b;
+    trk_mul_src_e mul;
+    trk_coef_e    coef;
+    trk_amount_e  amount;
+  } trk_uop_t;
+
+  // Sample input and visit sequencer
+
+  localparam int unsigned BufferWordW = $clog2(VisitClocks);
+  localparam int unsigned VisitLead = 12;
+  localparam int unsigned WriteBackDelay = 6;
+
+  // Input to seq at a boundary, for the block just completed
+  typedef struct packed {
+    logic                    valid;
+    logic [SampleCountW-1:0] first_sample;
+    logic                    tic;
+    logic                    bank;
+  } trk_block_t;
+
+  // Seq to input, one lane-word read of the sample buffer
+  typedef struct packed {
+    logic                   valid;
+    logic                   bank;
+    logic [BufferWordW-1:0] word;
+    logic                   first;
+    logic                   last;
+  } trk_lane_read_t;
+
+  // Seq to the units that own channel state RAMs. A fetch always comes after
+  // the write-back of the channel's previous visit, so no forwarding is needed.
+  typedef struct packed {
+    logic                fetch;
+    logic [ChannelW-1:0] fetch_channel;
+    logic                write;
+    logic [ChannelW-1:0] write_channel;
+  } trk_state_access_t;
+
+  // Ctrl to seq, an accepted start
+  typedef struct packed {
+    logic [ChannelW-1:0]     channel;
+    logic [SampleCountW-1:0] start_sample;
+  } trk_start_t;
+
+  // Codegen to seq, a finished seek
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    logic [RunTagW-1:0]  tag;
+  } trk_seek_done_t;
+
+  // Seq to ctrl when the visits of a block have ended
+  typedef struct packed {
+    logic [SampleCountW-1:0] first_sample;
+    logic                    tic;
+  } trk_block_done_t;
+
+  // Code generator, LFSR sources
+
+  localparam int unsigned LfsrStepsMax = 3;
+  localparam int unsigned SeekHistory = 2;
+  localparam int unsigned SeekCountW = ChipW + 1;
+
+  // Both registers, their short-cycle counts and the chip index, all at one chip
+  typedef struct packed {
+    logic [ChipW-1:0] a_state;
+    logic [ChipW-1:0] a_count;
+    logic [ChipW-1:0] b_state;
+    logic [ChipW-1:0] b_count;
+    logic [ChipW-1:0] index;
+  } trk_lfsr_regs_t;
+
+  // Code state of an LFSR channel between visits. The window holds chips base
+  // to base + 6 and the registers stand at chip base + 7. A seek leaves the
+  // base two chips before the start chip, which is the start with extra_history
+  // set.
+  typedef struct packed {
+    trk_lfsr_regs_t   regs;
+    trk_chip_window_t window;
+  } trk_lfsr_state_t;
+
+  typedef struct packed {
+    logic [ChipW-1:0] code_len;
+    trk_lfsr_cfg_t    a;
+    trk_lfsr_cfg_t    b;
+  } trk_lfsr_code_t;
+
+  // Ctrl to the seek, one an accepted start of an LFSR channel
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    logic [RunTagW-1:0]  tag;
+    trk_lfsr_code_t      code;
+    logic [ChipW-1:0]    start_chip;
+  } trk_seek_req_t;
+
+  // Seek to the code state RAM, the state of the channel's first visit
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    logic [RunTagW-1:0]  tag;
+    trk_lfsr_state_t     state;
+  } trk_seek_result_t;
+
 endpackage
 
 /* verilator lint_on UNUSEDPARAM */
