@@ -1,0 +1,219 @@
+// Vectoring CORDIC of the loops, one iteration a clock.
+//
+// We fold the left half-plane onto the right, normalize the larger input to
+// bit 28 and run sixteen rotations toward the x axis, so the angle comes out in
+// 2^-20 cycle and the magnitude carries the CORDIC gain of about 1.6468. A
+// result takes 18 clocks from start to done, or 2 for a zero input.
+
+`include "mrj_assert.svh"
+
+module mrj_trk_loops_cordic
+  import mrj_trk_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        start_i,
+    input  logic signed [CordicInW-1:0] x_i,
+    input  logic signed [CordicInW-1:0] y_i,
+    output logic                        busy_o,
+    output logic                        done_o,
+    output logic signed [   AngleW-1:0] theta2_o,
+    output logic signed [   AngleW-1:0] theta4_o,
+    output logic        [     MagW-1:0] magnitude_o,
+    output logic signed [    NormW-1:0] xn_o,
+    output logic signed [    NormW-1:0] yn_o
+);
+
+  typedef enum logic [1:0] {
+    CORDIC_IDLE,
+    CORDIC_NORM,
+    CORDIC_ROTATE,
+    CORDIC_FINISH
+  } cordic_state_e;
+
+  localparam int unsigned NormTop = CordicInW - 1;
+
+  // Angle table, round(2^20 atan(2^-i) / 2 pi)
+  localparam logic [CordicAngleW-1:0] AngleTable[CordicIters] = '{
+      20'd131072,
+      20'd77376,
+      20'd40884,
+      20'd20753,
+      20'd10417,
+      20'd5213,
+      20'd2607,
+      20'd1304,
+      20'd652,
+      20'd326,
+      20'd163,
+      20'd81,
+      20'd41,
+      20'd20,
+      20'd10,
+      20'd5
+  };
+
+  cordic_state_e state_q, state_d;
+  logic signed [CordicInW-1:0] x_in_q;
+  logic signed [CordicInW-1:0] y_in_q;
+  logic signed [CordicW-1:0] x_q, x_d;
+  logic signed [CordicW-1:0] y_q, y_d;
+  logic signed [CordicW-1:0] z_q, z_d;
+  logic [CordicStepW-1:0] step_q;
+  logic [CordicShiftW-1:0] shift_q;
+  logic half_q;
+  logic done_q;
+  logic signed [AngleW-1:0] theta2_q;
+  logic signed [AngleW-1:0] theta4_q;
+  logic [MagW-1:0] magnitude_q;
+  logic signed [NormW-1:0] xn_q;
+  logic signed [NormW-1:0] yn_q;
+
+  logic signed [CordicInW-1:0] x_fold;
+  logic signed [CordicInW-1:0] y_fold;
+  logic [CordicInW-1:0] x_abs;
+  logic [CordicInW-1:0] y_abs;
+  logic [CordicInW-1:0] largest;
+  logic [CordicShiftW-1:0] shift;
+  logic signed [NormW-1:0] x_norm;
+  logic signed [NormW-1:0] y_norm;
+  logic signed [CordicW-1:0] x_step;
+  logic signed [CordicW-1:0] y_step;
+  logic signed [CordicW-1:0] angle;
+  logic signed [AngleW-1:0] z_round;
+  logic [MagW-1:0] x_round;
+  logic zero_input;
+
+  // Fold and normalize
+  assign zero_input = (x_in_q == '0) && (y_in_q == '0);
+  assign x_fold = x_i[CordicInW-1] ? -x_i : x_i;
+  assign y_fold = x_i[CordicInW-1] ? -y_i : y_i;
+  assign x_abs = x_in_q;
+  assign y_abs = y_in_q[CordicInW-1] ? -y_in_q : y_in_q;
+  assign largest = (x_abs > y_abs) ? x_abs : y_abs;
+
+  always_comb begin
+    shift = '0;
+    for (int bit_index = 0; bit_index < NormTop; bit_index++) begin
+      if (largest[bit_index]) begin
+        shift = CordicShiftW'(NormTop - bit_index);
+      end
+    end
+  end
+
+  assign x_norm  = NormW'(x_in_q) <<< shift;
+  assign y_norm  = NormW'(y_in_q) <<< shift;
+
+  // One rotation
+  assign x_step  = x_q >>> step_q;
+  assign y_step  = y_q >>> step_q;
+  assign angle   = CordicW'(AngleTable[step_q]);
+
+  // Outputs: rshr(z, 4) and rshr(x, k)
+  assign z_round = AngleW'((z_q + CordicW'(8)) >>> 4);
+  assign x_round = MagW'(((x_q >> (shift_q - 1'b1)) + 1'b1) >> 1);
+
+  always_comb begin
+    state_d = state_q;
+    x_d = x_q;
+    y_d = y_q;
+    z_d = z_q;
+    unique case (state_q)
+      CORDIC_IDLE: begin
+        if (start_i) begin
+          state_d = CORDIC_NORM;
+        end
+      end
+      CORDIC_NORM: begin
+        x_d = CordicW'(x_norm);
+        y_d = CordicW'(y_norm);
+        z_d = '0;
+        state_d = zero_input ? CORDIC_FINISH : CORDIC_ROTATE;
+      end
+      CORDIC_ROTATE: begin
+        if (!y_q[CordicW-1]) begin
+          x_d = x_q + y_step;
+          y_d = y_q - x_step;
+          z_d = z_q + angle;
+        end else begin
+          x_d = x_q - y_step;
+          y_d = y_q + x_step;
+          z_d = z_q - angle;
+        end
+        if (step_q == CordicStepW'(CordicIters - 1)) begin
+          state_d = CORDIC_FINISH;
+        end
+      end
+      default: begin
+        state_d = CORDIC_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CORDIC_IDLE;
+      x_in_q <= '0;
+      y_in_q <= '0;
+      x_q <= '0;
+      y_q <= '0;
+      z_q <= '0;
+      step_q <= '0;
+      shift_q <= '0;
+      half_q <= 1'b0;
+      done_q <= 1'b0;
+      theta2_q <= '0;
+      theta4_q <= '0;
+      magnitude_q <= '0;
+      xn_q <= '0;
+      yn_q <= '0;
+    end else begin
+      state_q <= state_d;
+      x_q <= x_d;
+      y_q <= y_d;
+      z_q <= z_d;
+      done_q <= state_q == CORDIC_FINISH;
+      if (state_q == CORDIC_IDLE && start_i) begin
+        x_in_q <= x_fold;
+        y_in_q <= y_fold;
+        half_q <= x_i[CordicInW-1];
+      end
+      if (state_q == CORDIC_NORM) begin
+        step_q <= '0;
+        shift_q <= shift;
+        xn_q <= zero_input ? '0 : x_norm;
+        yn_q <= zero_input ? '0 : y_norm;
+      end
+      if (state_q == CORDIC_ROTATE) begin
+        step_q <= step_q + 1'b1;
+      end
+      if (state_q == CORDIC_FINISH) begin
+        if (zero_input) begin
+          theta2_q <= '0;
+          theta4_q <= '0;
+          magnitude_q <= '0;
+        end else begin
+          theta2_q <= z_round;
+          theta4_q <= z_round + {half_q, {(AngleW - 1) {1'b0}}};
+          magnitude_q <= x_round;
+        end
+      end
+    end
+  end
+
+  assign busy_o = state_q != CORDIC_IDLE;
+  assign done_o = done_q;
+  assign theta2_o = theta2_q;
+  assign theta4_o = theta4_q;
+  assign magnitude_o = magnitude_q;
+  assign xn_o = xn_q;
+  assign yn_o = yn_q;
+
+  `MRJ_ASSERT(CordicNoStartWhileBusy, start_i |-> state_q == CORDIC_IDLE)
+  `MRJ_ASSERT(
+      CordicInputInRange,
+      start_i |-> (x_i != {1'b1, {(CordicInW - 1) {1'b0}}}) && (y_i != {1'b1, {(CordicInW - 1) {1'b0}}}))
+  `MRJ_ASSERT(CordicNoOverflow, state_q == CORDIC_ROTATE |-> (x_q[CordicW-1] == 1'b0))
+  `MRJ_ASSERT_KNOWN(CordicDoneKnown, done_o)
+
+endmodule
