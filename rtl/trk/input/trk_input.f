@@ -1,0 +1,2 @@
++incdir+rtl/common
+rtl/trk/input/mrj_trk_input.sv
