@@ -1,0 +1,2 @@
++incdir+rtl/common
+rtl/trk/seq/mrj_trk_seq.sv
