@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/codegen/mrj_codegen_lfsr.sv
+rtl/trk/codegen/mrj_trk_codegen_ahead.sv
+rtl/trk/codegen/mrj_trk_codegen_advance.sv
+rtl/trk/codegen/mrj_trk_codegen_seek.sv
