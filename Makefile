@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILD ?= build
 BUILDS := product pnr formal
 TRK_BUILDS := trk_product trk_pnr trk_formal
-# Top of the tracking builds, empty while they hold only the package
+# Top of the tracking builds. While it is empty, every unit is linted as a top of its own
 TRK_TOP :=
 .DEFAULT_GOAL := all
 
@@ -33,7 +33,7 @@ lint:
 	done
 	@set -e; for b in $(TRK_BUILDS); do \
 	  echo "lint $$b: verilator -Wall"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$b.f $(if $(TRK_TOP),--top-module $(TRK_TOP)); \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$b.f $(if $(TRK_TOP),--top-module $(TRK_TOP),-Wno-MULTITOP); \
 	  echo "lint $$b: slang"; \
 	  slang -q -f rtl/$$b.f $(if $(TRK_TOP),--top $(TRK_TOP),-Wno-missing-top); \
 	done
