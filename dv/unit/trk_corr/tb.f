@@ -1,0 +1,3 @@
+-f rtl/trk/trk_pkg.f
+-f rtl/trk/corr/trk_corr.f
+dv/unit/trk_corr/tb_trk_corr_lanes.sv
