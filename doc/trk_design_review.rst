@@ -7,12 +7,13 @@ reviewer worked concrete cases through it, recomputed its budgets and
 reported the faults that could be shown. The plan's own figures held: 31
 blocks of 2,640 cycles a millisecond, 33 cycles a visit at every rate, at
 most 2,176 of the 2,640 cycles of a block in visits, 22-bit epoch sums and
-about 255 Kbit of memories. Five faults were found between the units.
+about 255 Kbit of memories. Five faults were found between the units, and
+a sixth (T6) was found while the correlator lanes were built.
 
 Each row gives the failing case, its severity, the fix now in the plan and
-in ``doc/trk_interface.rst``, and the test that will cover it. None of these
-tests exists yet, because no tracking RTL has been written. They are listed
-as planned, with the names they will have in the test suite.
+in ``doc/trk_interface.rst``, and the test that covers it. The top-level
+tests need the tracking top, which is not built yet, so they are listed as
+planned with the names they will have in the test suite.
 
 .. list-table::
    :header-rows: 1
@@ -78,7 +79,7 @@ as planned, with the names they will have in the test suite.
      - wrong result
      - The step is a signed offset of the new epoch's start, so -1/2 makes
        the epoch C + 1/2 chips long and +1/2 makes it C - 1/2, with no
-       second crossing. The window keeps one chip of history.
+       second crossing. The window keeps chips of history (see T6).
      - Planned: ``trk_bump_step_edges`` (both step signs, with the cut in
        the first and in the last clock of a visit; epoch count, code-phase
        measurement and secondary wipe-off against the model)
@@ -95,3 +96,17 @@ as planned, with the names they will have in the test suite.
      - Planned: ``trk_restart_in_flight`` (stop and restart while the
        channel's record, interval and update are each still queued; the new
        run's records and words against the model)
+   * - T6
+     - Found while building the correlator lanes. E1C with d2 = 12/16 chip: a
+       clock ends with the prompt 0.2 chip past the code period end and the
+       pending update carries a step of -1/2, so the prompt restarts 0.3
+       chip before the end and the very late tap of the next clock's first
+       lane needs chip C - 2. A window with one chip of history would have
+       to step back a chip, which an LFSR generator cannot do.
+     - wrong result
+     - The window keeps two chips of history wherever it can and never steps
+       backward. After such a step it holds one chip of history until the
+       next advance.
+     - Unit tests ``trk_corr_cuts``, ``trk_corr_back_to_back`` and
+       ``trk_corr_reset``, and the lanes' assertion ``HistoryKept``. The
+       top-level test ``trk_bump_step_edges`` is planned.

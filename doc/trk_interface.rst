@@ -294,13 +294,16 @@ of a boundary form the block's visit list. The engine visits them once each,
 in increasing channel number, while the next block is being received. A visit
 processes the B samples of the block (fewer in a start block) at P samples a
 clock and takes 33 cycles, or 34 when it contains a code epoch (see "Epochs
-and the epoch cut"). Visits are back to back. All visits of block k end
-before the first visit of block k+1 begins.
+and the epoch cut"). A start visit takes as long, and its clocks before the
+lane word that holds the start sample are idle. Visits are back to back. All
+visits of block k end before the first visit of block k+1 begins.
 
 A visit never waits for the bus or for any other unit. The state of a
-channel is fetched during the visit before its own and written back during the
-visit after it. When fewer than three channels run, the fetch takes the
-written-back values by forwarding, so a channel's visit always starts from the
+channel is fetched before its visit, during the visit before it when both are
+in one block, and written back after it, during the visit after it. Two visits
+of one channel are in different blocks, and the fetch of the second always
+comes after the write-back of the first, also when only one or two channels
+run. No forwarding is needed, and a channel's visit always starts from the
 state its previous visit left.
 
 Code generation
@@ -501,10 +504,13 @@ words as the clock processed. Because these sums are exact, the lanes give
 exactly the per-sample values above and the model needs no lane structure.
 
 The code generator supplies, for each clock, a window of 7 consecutive chips
-(one of them a chip of history before the prompt's chip) from which every
-lane and tap selects its chip. It advances by up to 3 chips a clock for LFSR
+(one or two of them chips of history before the prompt's chip) from which
+every lane and tap selects its chip. The window never steps backward. It keeps
+two chips of history wherever it can, because a step of -1/2 right after a cut
+moves the very late tap of the next clock's first lane two chips back. It advances by up to 3 chips a clock for LFSR
 codes and by up to 2 for Weil and memory codes, which the code-word limit of
-"Start checks" guarantees with the half-chip step included.
+"Start checks" guarantees with the half-chip step included. At a channel's
+first clock the window holds two chips of history, placed there by the seek.
 
 Epoch processing
 ----------------
@@ -1491,7 +1497,9 @@ Bounds
      - 33 cycles, 34 with a cut
    * - Visits of one block, from its boundary to the end of its last visit
      - At most 34 cycles per listed channel plus 16, that is 2,192 cycles
-       (83% of a block) with 64 channels
+       (83% of a block) with 64 channels, when the visits of the block before
+       ended at least 20 cycles before the boundary (strobes R cycles apart
+       leave at least 448)
    * - Record written to its update written (``UPDATE_MAX``)
      - At most 16,384 cycles with every channel running
    * - Secondary search, from the snapshot to the result
@@ -1513,15 +1521,20 @@ loop overruns, which are then reported.
 The visits of block k must end before block k+1 is complete. If they have not
 (which needs strobes closer than R cycles), the engine sets
 ``IRQ_STATUS.SAMPLE_OVERRUN``, stops every active channel at once with its
-``STOPPED`` event, and skips the remaining visits.
+``STOPPED`` event, and skips the visits whose command has not yet gone out.
+The visits already commanded (at most two) run to their end on samples that
+the next block may already have overwritten. Their channels are stopped, so
+none of their updates is applied.
 
 Internal interfaces
 -------------------
 
 This part is for the designers. Every transfer between units is a valid and
 ready handshake carrying a packed struct from ``mrj_trk_pkg``, except the lane
-stream inside a visit, which has a valid bit and cannot stall. Every unit has
-``clk_i`` and ``rst_ni`` (the synchronized reset).
+stream inside a visit and the strobes that time it (lane-word reads, state
+access, cut clock), which cannot stall, and the sequencer's inputs and
+outputs other than the visit command, which it takes or gives in the cycle
+they come. Every unit has ``clk_i`` and ``rst_ni`` (the synchronized reset).
 
 .. list-table::
    :header-rows: 1
@@ -1532,16 +1545,46 @@ stream inside a visit, which has a valid bit and cannot stall. Every unit has
      - Meaning
    * - input
      - seq
-     - boundary pulse, block count, first sample index, TIC flag
-     - A block is complete
+     - ``trk_block_t``
+     - A block is complete: first sample index, TIC flag and buffer bank
+   * - ctrl
+     - seq
+     - ``trk_start_t``, stop channel
+     - An accepted start or stop, seen at the next boundary when it comes in
+       a boundary cycle
+   * - codegen
+     - seq
+     - ``trk_seek_done_t``
+     - A channel's seek is done, dropped when the tag is stale
    * - seq
      - codegen, corr
      - ``trk_visit_t``
      - One a visit, in visit order, both units take it in the same cycle
+   * - seq
+     - codegen, corr
+     - ``trk_state_access_t``
+     - Fetch of the channel's state with its visit command, 12 cycles before
+       the visit's first clock (``VisitLead``), and write-back 6 cycles after
+       its last clock (``WriteBackDelay``)
+   * - seq
+     - input
+     - ``trk_lane_read_t``
+     - One lane-word read a clock, two cycles ahead of the word
    * - input
      - corr
-     - lane samples
+     - ``trk_lane_word_t``
      - P samples a clock for the current visit
+   * - corr
+     - input, seq
+     - cut clock
+     - The cycle after a visit's last word in which the lanes take the
+       samples held at a cut. The input holds its word and the sequencer its
+       schedule for that cycle.
+   * - seq
+     - ctrl
+     - channel states and tags, ``START_LATE`` and ``STOPPED`` pulses,
+       ``trk_block_done_t``, overrun pulse
+     - Status, events, TIC completion and ``SAMPLE_OVERRUN``
    * - codegen
      - corr
      - chip window
