@@ -11,8 +11,8 @@ PNR_VERSION = laypnr -version
 EQUIV_VERSION = eqcheck --version
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
-# $(1) build file list
-ELAB_RUN = gatesyn lint --top mrj_top --rules chip --no-latches -f $(1)
+# $(1) build file list, $(2) top (mrj_top when empty)
+ELAB_RUN = gatesyn lint --top $(if $(2),$(2),mrj_top) --rules chip --no-latches -f $(1)
 
 # Synthesis of the product build with the slow-corner libraries and the SRAM macros
 SYNTH_RUN = bash tools/synth.sh
