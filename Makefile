@@ -6,6 +6,8 @@ BUILDS := product pnr formal
 TRK_BUILDS := trk_product trk_pnr trk_formal
 # Top of the tracking builds. While it is empty, every unit is linted as a top of its own
 TRK_TOP :=
+# Tracking units checked one by one in elab until the tracking top exists
+TRK_UNITS := mrj_trk_corr_lanes mrj_trk_loops_core mrj_trk_input mrj_trk_seq mrj_trk_codegen_advance mrj_trk_codegen_seek
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
@@ -51,6 +53,12 @@ elab:
 	@set -e; for b in $(BUILDS); do \
 	  echo "elab $$b"; \
 	  $(call ELAB_RUN,rtl/$$b.f); \
+	done
+	@set -e; for b in $(TRK_BUILDS); do \
+	  for top in $(if $(TRK_TOP),$(TRK_TOP),$(TRK_UNITS)); do \
+	    echo "elab $$b $$top"; \
+	    $(call ELAB_RUN,rtl/$$b.f,$$top); \
+	  done; \
 	done
 	@echo "elab: all builds clean"
 
