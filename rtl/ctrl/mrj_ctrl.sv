@@ -213,6 +213,15 @@ module mrj_ctrl
 
   `MRJ_ASSERT(PopOnlyWhenPresent, pop |-> result_present)
   `MRJ_ASSERT(NoStartWhileRunning, load |-> !job_running)
+
+  // Rules of the job bound proofs
+  `MRJ_ASSERT(LoadEnds, load |=> ##[0:15] !load_busy)
+  `MRJ_ASSERT(LoadDoneInTime, load |=> ##[0:15] load_done)
+  `MRJ_ASSERT(NoCaptureInJob, job_running |-> !cap_status_i.busy)
+  `MRJ_ASSERT(ResultRoom, job_running |-> result_room)
+  `MRJ_ASSERT(CaptureStartNoAbort, cap_start_o |-> !abort_o && !cap_status_i.busy)
+  `MRJ_ASSERT(JobStartNoAbort, job_start_o |-> !abort_o)
+  `MRJ_ASSERT(JobStable, job_running && !load_busy |=> !job_running || $stable(job_o))
   `MRJ_ASSERT_KNOWN(PreadyKnown, pready_o)
   `MRJ_ASSERT_KNOWN(IrqKnown, irq_o)
   `MRJ_ASSERT_KNOWN(CapStartKnown, cap_start_o)

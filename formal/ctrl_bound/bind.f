@@ -1,0 +1,1 @@
+formal/ctrl_bound/mrj_ctrl_seq_bound.sv
