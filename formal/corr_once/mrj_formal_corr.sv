@@ -207,6 +207,21 @@ module mrj_formal_corr
       .idle_o        (idle)
   );
 
+  // Pass timing
+  mrj_fe_corr_checks u_timing (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_i       (job),
+      .job_start_i (job_start_i),
+      .abort_i     (abort_i),
+      .pass_valid_i(pass_fire),
+      .pass_ready_i(pass_ready),
+      .acc_ready_i (acc_ready),
+      .mix_i       (mix),
+      .dump_done_i (dump_done),
+      .slot_free_i (u_corr.occupancy < u_corr.slot_limit)
+  );
+
   // Bank writes decoded with the layout of the specification
   logic                               wr_en;
   logic [NumBanks-1:0][BankAddrW-1:0] wr_addr;
