@@ -422,5 +422,6 @@ longest, with one flush shift per row. The specification's bounds are 64 cycles
 from ``abort_i`` to each unit's ``idle_o`` and 256 cycles from the access to
 the result. ``make formal`` proves the first for all six datapath units, and
 proves that the sequencer writes the result within 66 cycles of accepting the
-abort. That proof assumes, without proving them, a queue load of at most
-16 cycles and that no capture or full result FIFO meets a running job.
+abort. Its assumptions, a queue load of at most 16 cycles and that no capture
+or full result FIFO meets a running job, are proved on the whole control unit
+by ``ctrl_bound``.

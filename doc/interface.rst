@@ -420,6 +420,66 @@ the cells they keep. Without tiling (S < N) the points are 0 to P-1.
 The carrier word of point f is ``CARR_START + f x CARR_STEP`` and its code
 word is ``CODE_START + f x CODE_STEP``, both modulo 2^32.
 
+Job duration
+~~~~~~~~~~~~
+
+The passes of a job are of three kinds. The first pass of each group (a seek
+pass) moves the code generator to the group's first phase. The other passes
+that replay window 0 (first passes) restore the code generator and refill the
+shift line, and the passes of later windows (next passes) carry on where the
+window before them stopped. With P' points per group (P + 2 with tiled points, P
+otherwise), a job runs G seek passes, G x (P' x H - 1) first passes and
+G x P' x H x (R - 1) next passes.
+
+A job that is not aborted writes its result at most T_job cycles after its
+start, so its ``RES_CYCLES`` is at most
+
+``T_job = 18 + T_init + G x T_seek + G x (P' x H - 1) x T_first + G x P' x H x (R - 1) x T_next + T_end``
+
+with the terms below. W and F are the exclusion fields and Np the Weil prime.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - What it covers
+   * - B
+     - ``2 x NB x N + 2 x N + min(2W + 1, NB) x min(2F + 1, N) + 64``
+     - One pass through the reader, the FFT and the noncoherent stage,
+       including the window read at the end of a block
+   * - T_next
+     - ``L x (M + NB/4 + 7) + B + N + 32``
+     - A next pass: at most B waiting for a free slot, then L segments and
+       their dumps
+   * - T_first
+     - ``T_next + NB + 16``
+     - A first pass, which adds the restore and the prefill of the shift line
+   * - T_seek
+     - ``T_first + C``
+     - A seek pass, which adds the seek at one chip a clock
+   * - T_init
+     - 18, or ``1044 + (Np - 1) / 2`` for a Weil job that builds the residue
+       table
+     - The code generator's setup after the job start
+   * - T_end
+     - ``T_seek + 4 x B + 200``
+     - The passes still in the back end when the last pass is issued, the
+       noise floor and the decision
+
+The constant 18 covers the descriptor load (at most 16 cycles), the capture
+and window checks and the job start. For example, the GPS L1 C/A search of the
+product build (NB = 256, G = 8, 42 tiled points so P' = 44, L = 16,
+M = 1,023, N = 16, H = 1, R = 1, C = 1,023, W = 3, F = 2) has B = 8,323 and
+T_job = 9,272,626 cycles. The bound charges every pass with the longest wait
+each unit may take, so it lies well above the running time (6,050,601 cycles
+in ``make gps-cycles``).
+
+A job aborted by an access that completes A cycles after its start writes its
+result at most ``A + T_abort`` cycles after its start, with T_abort the abort
+bound of `Abort, flush and conflicts`_. A job that fails the capture or window
+check writes its result at most 17 cycles after its start.
+
 Signal processing
 -----------------
 
