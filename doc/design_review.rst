@@ -69,7 +69,11 @@ the same item stands in ``doc/known_issues.rst``.
      - Abort drops issued commands, frees slots and clears the reader, FFT,
        noncoherent stage and code generator. The job ends when every unit is
        idle.
-     - ``ctl_abort_l16``, ``ctl_abort_l40``, ``ctl_abort_multi``, ``corr_abort_*``; ``make formal`` proves each unit idle within 64 cycles of an abort and the sequencer's result within 66 cycles (see ``doc/known_issues.rst`` for the assumptions left open)
+     - ``ctl_abort_l16``, ``ctl_abort_l40``, ``ctl_abort_multi``,
+       ``ctl_abort_scpc_sine``, ``ctl_abort_scpc_boundary``,
+       ``ctl_abort_scpc_cosine``, ``corr_abort_*``; ``make formal`` proves
+       each unit idle within 64 cycles of an abort, the sequencer's result
+       within 66 cycles, and that proof's assumptions (``ctrl_bound``)
    * - R8
      - Abort during a residue-table build left a half-built table tagged
        with the job's prime.
@@ -94,7 +98,9 @@ the same item stands in ``doc/known_issues.rst``.
      - missed target
      - The trials also run a setup that fits the requirement (M = 512,
        L = 32, N = 64, S = 32). The target is unchanged.
-     - ``make trials``, results in the README; the GPS timing setup misses the target (see ``doc/known_issues.rst``)
+     - ``make trials``, results in the README; the GPS timing setup misses
+       the detection target at a threshold set for 1% false alarms (see
+       ``doc/known_issues.rst``)
    * - R12
      - 34 accumulator bits and 2 shift-line stages make exactly 36 flip-flops
        per branch, so any register inside the array breaks the limit.
@@ -140,3 +146,6 @@ the same item stands in ``doc/known_issues.rst``.
      - The window sums exactly the kept cells of the peak's block with their
        kept values.
      - ``ctl_grid_aided`` (S = N/2 with a signal between kept bins, noise mean against the model), noncoh unit tests
+
+The tracking engine's plan was reviewed the same way. Its table is in
+``doc/trk_design_review.rst``.

@@ -35,12 +35,15 @@ planned with the names they will have in the test suite.
      - data corruption
      - Pending entries and their valid bits are kept apart from the fetched
        state and read at the cut, and a loop write beats the cut's clear in
-       the same cycle. A channel's fetch never precedes its own write-back,
-       with forwarding when fewer than three channels run.
-     - Planned: ``trk_update_offsets`` (loop writes at every cycle offset of
-       the fetch-to-write-back window) and ``trk_few_channels`` (one, two
-       and three channels), every update applied at its e+2 cut against the
-       model
+       the same cycle. A channel's fetch never precedes its own write-back.
+       The sequencer's fixed visit frames guarantee this, so no forwarding
+       is needed.
+     - Sequencer unit tests ``trk_seq_one``, ``trk_seq_two``,
+       ``trk_seq_three``, ``trk_seq_full`` and ``trk_seq_tight*``, and the
+       assertion ``FetchAfterWriteBack``. Planned: ``trk_update_offsets``
+       (loop writes at every cycle offset of the fetch-to-write-back window)
+       and ``trk_few_channels`` (one, two and three channels), every update
+       applied at its e+2 cut against the model
    * - T2
      - B1I at 20.46 Msps and +42 kHz has 55 Hz of code Doppler, so 20 lanes
        cover 2.00005 chips a clock and the chip window must step by 3 about
@@ -52,9 +55,12 @@ planned with the names they will have in the test suite.
        Weil and memory codes, with a 7-chip window that includes one chip of
        history. A start whose code word could exceed 2.5 or 1.5 chips a
        clock is refused.
-     - Planned: ``trk_doppler_limits`` (B1I, C/A, E1C and B1C at plus and
-       minus 42 kHz with code Doppler, long enough for the extra step,
-       against the model)
+     - Code generator unit tests ``trk_codegen_three`` (3 chips every clock
+       across the period end) and ``trk_codegen_short``, and the lanes' test
+       ``trk_corr_doppler`` at plus and minus 42 kHz. Planned:
+       ``trk_doppler_limits`` (B1I, C/A, E1C and B1C at plus and minus
+       42 kHz with code Doppler, long enough for the extra step, against the
+       model)
    * - T3
      - Searching the secondary code at one phase a clock on the record path
        costs 1,800 cycles a record for an L1C or B1C pilot. With 48 pilots
