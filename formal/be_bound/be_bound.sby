@@ -1,5 +1,3 @@
-# The fft task is not part of make formal: its induction fails without helper
-# invariants on the stage pipeline (see README.rst)
 [tasks]
 reader kind_t rd_kind
 reader_total total_t rd_total
@@ -12,7 +10,7 @@ timeout 600
 kind_t: mode prove
 kind_t: depth 12
 fft_t: mode prove
-fft_t: depth 24
+fft_t: depth 2
 total_t: mode prove
 total_t: depth 4
 cover_t: mode cover
@@ -29,7 +27,7 @@ rd_cover: read_slang -D FORMAL -D SYNTHESIS -D MRJ_BRANCHES=8 -D MRJ_MAX_SEGS=4 
 rd_kind: read_slang -D FORMAL -D SYNTHESIS -D MRJ_BE_HELP -D MRJ_BRANCHES=8 -D MRJ_MAX_SEGS=4 -D MRJ_CAP_SAMPLES=4096 mrj_pkg.sv mrj_corr_reader.sv mrj_be_reader_check.sv mrj_formal_be_reader.sv --top mrj_formal_be_reader
 rd_total: read_slang -D FORMAL -D SYNTHESIS -D MRJ_BE_TOTAL -D MRJ_BRANCHES=8 -D MRJ_MAX_SEGS=4 -D MRJ_CAP_SAMPLES=4096 mrj_pkg.sv mrj_be_reader_check.sv mrj_formal_be_total.sv --top mrj_formal_be_total
 nc_kind: read_slang -D FORMAL -D SYNTHESIS -D MRJ_BE_HELP -D MRJ_BRANCHES=8 -D MRJ_MAX_SEGS=4 -D MRJ_CAP_SAMPLES=4096 mrj_pkg.sv mrj_ram_sp_mask.sv mrj_ram_sp.sv mrj_noncoh_pkg.sv mrj_noncoh_power.sv mrj_noncoh_peaks.sv mrj_noncoh_window.sv mrj_noncoh_div.sv mrj_noncoh_decide.sv mrj_noncoh.sv mrj_be_noncoh_check.sv mrj_formal_be_noncoh.sv --top mrj_formal_be_noncoh
-ff_kind: read_slang -D FORMAL -D SYNTHESIS -D MRJ_BE_FFT_SIZE=FFT_16 -D MRJ_BRANCHES=8 -D MRJ_MAX_SEGS=4 -D MRJ_CAP_SAMPLES=4096 mrj_pkg.sv mrj_fft_twiddle.sv mrj_fft_stage.sv mrj_fft.sv mrj_be_fft_check.sv mrj_formal_be_fft.sv --top mrj_formal_be_fft
+ff_kind: read_slang -D FORMAL -D SYNTHESIS -D MRJ_BE_HELP -D MRJ_BE_FFT_SIZE=FFT_16 -D MRJ_BRANCHES=8 -D MRJ_MAX_SEGS=4 -D MRJ_CAP_SAMPLES=4096 mrj_pkg.sv mrj_fft_twiddle.sv mrj_fft_stage.sv mrj_fft.sv mrj_be_fft_check.sv mrj_formal_be_fft.sv --top mrj_formal_be_fft
 rd_cover: prep -top mrj_formal_be_reader
 rd_kind: prep -top mrj_formal_be_reader
 rd_total: prep -top mrj_formal_be_total

@@ -102,7 +102,8 @@ module mrj_be_fft_check
 
   // A refused input is explained by a refused output two cycles before, except
   // while a drain holds the first point of a pass, which ends within DrainLimit
-  // cycles that the output does not refuse
+  // cycles that the output does not refuse. The FFT's input buffer has then
+  // taken the first two points, so the third point of the pass is the one held.
   logic              out_refused;
   logic [       1:0] out_refused_q;
   logic              in_refused;
@@ -127,7 +128,9 @@ module mrj_be_fft_check
     end
   end
 
-  `MRJ_KIND(StallAtPassStart, rst_ni !== 1'b1 || !own_stall || !in_mid_pass)
+  `MRJ_KIND(StallAtPassStart,
+            rst_ni !== 1'b1 || !own_stall || !in_mid_pass ||
+                (in_branch_q == '0 && in_point_q == FftPosW'(2)))
   `MRJ_KIND(DrainInTime, rst_ni !== 1'b1 || drain_q < CountW'(DrainLimit) + CountW'(points))
 
   // Output side: frames in position order, with the branch and pass flag of their input
