@@ -6,6 +6,8 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_RUNS := \
 	corr_once:prove \
 	corr_once:cover \
+	corr_slot:prove \
+	corr_slot:cover \
 	residue:prove \
 	fe_bound:replay \
 	fe_bound:replay_cover \
@@ -25,6 +27,8 @@ FORMAL_RUNS := \
 	ctrl_bound:seq_phase \
 	ctrl_bound:seq_held \
 	ctrl_bound:seq_cover \
+	ctrl_bound:fields \
+	ctrl_bound:fields_cover \
 	unit_idle:capture \
 	unit_idle:capture_cover \
 	unit_idle:wipeoff \
@@ -36,12 +40,12 @@ FORMAL_RUNS := \
 	be_bound:reader \
 	be_bound:reader_total \
 	be_bound:reader_cover \
-	be_bound:noncoh
+	be_bound:noncoh \
+	be_bound:fft
 
 # Tasks that do not pass yet. They run and are reported, but do not fail the
 # target, and each one is listed in doc/known_issues.rst.
-FORMAL_KNOWN := \
-	be_bound:fft
+FORMAL_KNOWN :=
 
 FORMAL_JOBS ?= $(shell nproc)
 
