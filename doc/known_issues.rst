@@ -50,26 +50,26 @@ Open weaknesses
 
    * - Item
      - Reason
-   * - The job bound is proved unit by unit, but four parts of the chain are
-       checked in simulation only
-     - The FFT's order and timing (``be_bound:fft`` is undecided, see
-       below), the shift-line prefill of Weil and memory codes, the rule
-       that corr starts the reader only while at most one earlier slot is
-       unreleased, and the job fields from the push checks through the
-       queue RAM. The step from the unit bounds to the specification's
-       terms is done by hand and checked against ``RES_CYCLES`` in every
-       top-level test (``JobInSpecBound``). See ``formal/README.rst``,
-       "Proof chain".
-   * - ``be_bound:fft`` does not pass (``make formal``, listed in
-       ``FORMAL_KNOWN``)
-     - The 24-induction fails on the output order for want of helper
-       invariants on the stage pipeline, and pdr did not converge. The FFT's
-       bounds run as assertions in every top-level test.
+   * - The job bound is proved unit by unit, but the shift-line prefill of
+       Weil and memory codes is checked in simulation only
+     - The front end proves the prefill for LFSR codes. For table codes an
+       induction over the stream buffers did not close without invariants on
+       their fill levels. The step from the unit bounds to the
+       specification's terms is done by hand and checked against
+       ``RES_CYCLES`` in every top-level test (``JobInSpecBound``). See
+       ``formal/README.rst``, "Proof chain".
    * - The proofs hold in small ranges
      - Every proof runs on the 8-branch build, and the sequencer's proof
        covers up to two groups, points, halves and repeats with N = 16. The
-       noncoherent bound fixes one branch group a trace and has no cover
-       task, because a block end needs NB x N inputs.
+       FFT's bound is proved for N = 16 only, by 2-induction with no cover
+       task. The noncoherent bound fixes one branch group a trace and has no
+       cover task, because a block end needs NB x N inputs.
+   * - The cutpoints of the ``ctrl_bound`` tasks ``ctrl_load``,
+       ``ctrl_start`` and ``ctrl_cover`` match no signal
+     - Those proofs therefore run on the real staging registers, queue RAM
+       and push checks rather than on free values. The proofs pass, but they
+       cover only the descriptors that APB writes make. Correcting the names
+       changes the tasks' run times and needs its own run.
    * - The specification's worst-case job bound for the GPS search is
        9,272,626 cycles, above the 7.2 million cycle target
      - The bound charges every pass with the longest wait each unit may
