@@ -8,6 +8,10 @@ the power is accumulated over repeats and SCPC halves before the peak and
 noise detection. Firmware drives it through APB4 registers and a job queue.
 The target is IHP SG13G2 at 81.84 MHz.
 
+This is release 1.0 of the acquisition engine. The same repository also holds
+the first parts of a 64-channel tracking engine (`mrj_trk_*`), which is under
+construction and not part of the release (see "Tracking engine" below).
+
 ```
                  +-------------+    +-------------+    +-------------+    +---------+    +-------------+
  sample_i ------>| mrj_capture |--->| mrj_wipeoff |--->|  mrj_corr   |--->| mrj_fft |--->| mrj_noncoh  |
@@ -44,22 +48,23 @@ The target is IHP SG13G2 at 81.84 MHz.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | SystemVerilog, one folder a unit, and the build lists `product.f` (256 branches), `pnr.f` (32 branches) and `formal.f` (8 branches, 4 segments) |
-| `dv/` | Bit-true Python model (`dv/model`), unit and top-level testbenches, test cases and the mutant table |
-| `doc/` | Interface specification, design description, design review, known issues |
+| `rtl/` | SystemVerilog, one folder a unit, and the build lists `product.f` (256 branches), `pnr.f` (32 branches) and `formal.f` (8 branches, 4 segments); the tracking engine in `rtl/trk/` with `trk_product.f` (64 channels, 20 lanes), `trk_pnr.f` (8 channels) and `trk_formal.f` (4 channels, 2 lanes) |
+| `dv/` | Bit-true Python models (`dv/model`, and `dv/trk_model` for the tracking engine), unit and top-level testbenches, the gate-level testbench (`dv/gates`), test cases and the mutant table |
+| `doc/` | Interface specification, design description, design review, known issues, and the tracking engine's interface specification and design review |
 | `syn/` | Constraints for synthesis and layout |
 | `formal/` | Proof harnesses and their task files |
 | `tools/` | Flow tool commands and versions (see `tools/README.rst`) |
-| `sw/` | C register header |
+| `sw/` | C register headers `mrj_regs.h` and `mrj_trk_regs.h` |
 
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on the three builds
+make lint      # Verilator -Wall and slang on the three builds of each engine
 make test      # model self-tests, unit and top-level testbenches
-make elab      # elaboration checks of the three builds
+make elab      # elaboration checks of the three builds, and of each tracking unit
 make synth     # synthesis of the product build, flip-flop and SRAM figures
-make gps-cycles  # the GPS search on the product build, cycles against 7.2 M
+make gates     # the synthesized product netlist in the simulator: reset from unknown state and one GPS case
+make gps-cycles  # the two GPS searches on the product build, cycles against 7.2 M
 make trials    # detection and false-alarm trials on the model
 make formal    # SymbiYosys proofs on the 8-branch build
 make coverage  # line and branch coverage from Verilator runs of every test
@@ -69,6 +74,8 @@ make mutants   # the mutant table, each mutant against its test
 
 `.ci/run` installs the Python packages into `build/venv` and runs `make lint`,
 `make elab`, `make formal`, `make mutants`, `make coverage` and `make test`.
+`make synth`, `make gates`, `make gps-cycles`, `make trials` and `make pnr`
+run outside CI.
 The flow tools and their versions are listed in `tools/README.rst`; outside
 `tools/` the repository speaks only of synthesis, the router and the
 simulator.
@@ -80,9 +87,10 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 
 | Figure | Measured | Limit | Target |
 | --- | --- | --- | --- |
-| GPS L1 C/A search (2,046 half-chip phases, 42 points and 2 guard points, 16 x 1,023 samples, N = 16), cycles from job start to result | 6,050,601, result equal to the model | 7,200,000 | `make gps-cycles` |
+| GPS L1 C/A search (2,046 half-chip phases, 42 points and 2 guard points, 16 x 1,023 samples, N = 16), cycles from job start to result | 6,050,603, result equal to the model | 7,200,000 | `make gps-cycles` (`gps_timing`) |
+| GPS L1 C/A search in the trial setup (2,046 half-chip phases, 43 points with S = 32, 32 x 512 samples, N = 64), cycles from job start to result | 6,155,338, result equal to the model | 7,200,000 | `make gps-cycles` (`gps_trial`) |
 | Detection at 38 dB-Hz, trial setup (M = 512, L = 32, N = 64, S = 32, 43 points), 200 signal and 200 noise-only trials | 97.0% detected, 0 false alarms, every detection within one 125 Hz bin and one half-chip | at least 90%, at most 1% | `make trials` |
-| Detection at 38 dB-Hz, GPS timing setup (M = 1,023, L = 16, N = 16, tiled) | 73.5% detected, 5% false alarms, 141 of 147 detections within one bin and one half-chip | at least 90%, at most 1% | `make trials` |
+| Detection at 38 dB-Hz, GPS timing setup (M = 1,023, L = 16, N = 16, tiled), 200 signal and 200 noise-only trials, threshold set on 5,000 noise-only searches | 64.5% detected (129 of 200), 0.5% false alarms (1 of 200), 126 of 129 detections within one bin and one half-chip | at least 90%, at most 1% | `make trials` |
 | FFT SQNR on random full-scale input against numpy.fft | 72.5 to 74.5 dB (N = 16), 67.0 to 68.3 dB (N = 32), 64.4 to 65.2 dB (N = 64) | at least 35 dB | `make test` (`fft_mixed`) |
 | Flip-flops of one correlator branch | 34 | 36 | `make synth` |
 | Flip-flops of the array (branches and shift line) per branch | 36.00 | 36 | `make synth` |
@@ -92,15 +100,57 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | Layout of the 32-branch build (IHP SG13G2, 2.8 mm square die, 302,663 cells and 5 SRAM macros): routed nets, router DRC violations | 295,562 of 295,562 routed, 0 violations, 0 wiring opens | all routed, 0 | `make pnr` |
 | Layout of the 32-branch build: worst setup and hold slack at 81.84 MHz | setup +2.55 ns (slow), +6.02 ns (fast); hold +0.39 ns (slow), +0.13 ns (fast) | 0 | `make pnr` |
 | Routed netlist of the 32-branch build against the RTL | equivalent | equivalent | `make pnr` |
-| Line and branch coverage of `rtl/` | 99.7% lines, 98.8% branches | 90% | `make coverage` |
-| Formal proofs on the 8-branch build | 15 of 15 tasks proved or covered | all | `make formal` |
-| Mutants | 30 of 30 killed | at most 2 waived | `make mutants` |
+| Synthesized product netlist (flat, 157,452 cells, 14 SRAM macros) in the simulator, started from unknown values: control outputs after reset | `pready_o`, `pslverr_o` and `irq_o` known from the release on, first reads return the reset values | known | `make gates` |
+| Synthesized product netlist: `top_gps_detect` (three GPS C/A jobs) | 3 of 3 results equal to the model | equal | `make gates` |
+| Line and branch coverage of `rtl/`, and the cover points | acquisition units 99.8% lines (2,431 of 2,435), 99.3% branches (947 of 954); with the tracking units 99.7% and 99.1%; 39 of 39 cover points hit | 90%, every cover point | `make coverage` |
+| Formal proofs on the 8-branch build, including the job and abort bounds assembled from unit proofs (see `formal/README.rst`, "Proof chain") | 38 of 38 tasks proved or covered, in under 2 minutes on 8 processors; the prefill bound of Weil and memory codes is checked in simulation only | all | `make formal` |
+| Mutants | 29 of 30 killed, 1 proved equivalent by eqy (M31, a change to a reduction that only collects unused bits), none waived | at most 2 waived | `make mutants` |
 
 The detection trials use a complex baseband model: a GPS C/A signal with
 code Doppler, complex white Gaussian noise over the sampling bandwidth (equal
 to the sample rate, 2.046 MHz), C/N0 defined against the noise density of that
 bandwidth, and 2-bit quantization of each component with the magnitude
-threshold at one noise standard deviation. They run outside CI (about 17
-minutes on 8 processes). The GPS timing case runs outside CI as well, because
-its Verilator build and run take about 5 minutes; the same testbench runs the
-shorter top-level cases in CI.
+threshold at one noise standard deviation. They run outside CI: `make trials`
+took 73 minutes with 4 processes on a shared 8-core machine, most of it in the
+5,000 noise-only searches that set the GPS timing setup's threshold (see
+`dv/model/README.rst`). The two GPS cycle cases run outside CI as well,
+because each Verilator build and run takes 4 to 6 minutes. The same
+testbench runs the shorter top-level cases in CI. `make gates` took about two
+minutes, and the layout figures come from one `make pnr` run of 25 minutes on
+2 cores.
+
+## Release 1.0
+
+Release 1.0 contains every feature that the specification lists for the
+acquisition engine: the C/A path from capture to an APB result, Weil and
+memory codes, BOC and SCPC, the grouped dump, the job queue with abort and
+flush, and every error and reset case of `doc/interface.rst`. For this
+release the following were run on the final RTL: `.ci/run` (lint, elab,
+formal, mutants, coverage and the test suite), `make gps-cycles`,
+`make gates` and `make synth`. `make trials` ran on the final model. The layout
+figures of `make pnr` come from a run on the RTL before this release's added
+assertions and the rewrite of one wipe-off function. Synthesis of the product
+build gave the same netlist statistics before and after those changes. No
+KLayout DRC or LVS was run. `make formal` ran again after
+the last proofs were added. The job bound of the specification is proved unit
+by unit, with one part (the shift-line prefill of Weil and memory codes)
+checked in simulation only, and the GPS timing setup misses the detection
+target. Both
+are listed with the other open items in `doc/known_issues.rst`.
+
+## Tracking engine
+
+The 64-channel tracking engine is being built in the same repository. Its
+interface specification (`doc/trk_interface.rst`), design review
+(`doc/trk_design_review.rst`), package, register header and bit-true
+closed-loop model (`dv/trk_model`) exist. Of its RTL, the correlator's lane
+datapath, the loop arithmetic core, the sample input, the visit sequencer and
+the LFSR code generator are written, each with its own testbench in `make
+test`, and linted and elaborated unit by unit. The top, the sync and control
+units and the remaining parts of corr, loops and codegen are not written, so
+the plan's figures are not measured at the top level yet. `doc/known_issues.rst`
+lists what is missing. One figure comes from a unit testbench:
+
+| Figure | Measured | Limit | Target |
+| --- | --- | --- | --- |
+| Visits of one block with 64 channels and a cut in every visit, sequencer and sample input alone with the correlator's cut clock modelled | 2,190 cycles (83% of 2,640) | 2,192 (the specification's bound) | `make test` (`trk_seq_full`) |
