@@ -56,6 +56,7 @@ FORMAL_JOBS ?= $(shell nproc)
 # side by side and are reported in list order.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/*.status
 	@for run in $(FORMAL_RUNS) $(FORMAL_KNOWN); do echo $$run; done | \
 	  xargs -P $(FORMAL_JOBS) -I RUN sh -c ' \
 	    run=RUN; proof=$${run%%:*}; task=$${run##*:}; dir=$(FORMAL_BUILD)/$${proof}_$${task}; \
