@@ -1610,11 +1610,64 @@ they come. Every unit has ``clk_i`` and ``rst_ni`` (the synchronized reset).
      - ``trk_data_word_t``
      - Push into the data FIFO
    * - ctrl
-     - seq, codegen, corr, sync, loops
-     - ``trk_chan_cfg_t``, profiles, lock settings
-     - Configuration, read at start and by the units as they need it
+     - codegen, corr, sync, loops
+     - ``trk_chan_start_t``
+     - An accepted start with the channel's new tag and whole configuration,
+       one handshake for each unit. Each unit keeps the fields it needs in
+       its own channel state and clears that state. The start access waits
+       until all four have taken it, and seq sees the start afterwards.
+   * - ctrl
+     - loops
+     - profiles, lock settings
+     - Register values, written only while no channel is active
+   * - ctrl
+     - corr, loops
+     - cycle count
+     - Free-running 20-bit count. Corr stamps each record with it, and
+       loops report the cycles from a record's stamp to its update's write
+       for ``UPDATE_MAX``.
+   * - corr, sync, loops
+     - ctrl
+     - ``trk_corr_status_t``, ``trk_sync_status_t``, ``trk_loop_status_t``
+     - Status fields and events of a channel, dropped by ctrl when the tag
+       is stale
+   * - ctrl
+     - codegen, sync
+     - ``trk_code_access_t``
+     - APB word access to the memory-code and residue RAMs (codegen) or the
+       secondary-code RAM (sync), read data returned with its own strobe
+   * - ctrl
+     - codegen
+     - ``trk_table_build_t``
+     - An accepted table build; codegen reports each table's
+       ``trk_table_status_t``
 
 The visit command carries ``first`` on a channel's first visit of a run (the
 units take the start values instead of the fetched state), ``first_sample``
 (the position of the start sample in that block, 0 otherwise), ``tic`` in a
 TIC block and ``last`` on the block's last visit.
+
+The top level names the transfers that the top-level testbench observes.
+A transfer takes place at a rising edge where its valid (and its ready, where
+it has one) is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals in ``mrj_trk_top``
+     - Transfer
+   * - ``record_valid``, ``record_ready``, ``record``
+     - Epoch record from corr to sync
+   * - ``interval_valid``, ``interval_ready``, ``interval``
+     - Interval from sync to loops
+   * - ``update_valid``, ``update_ready``, ``update``
+     - Loop update from loops to corr
+   * - ``data_valid``, ``data_word``
+     - Data word from sync to the data FIFO, also when the FIFO is full
+   * - ``meas_valid``, ``meas_channel``, ``meas``
+     - Measurement entry from corr to ctrl (``VALID`` and ``TIC_INDEX`` are
+       filled in by ctrl)
+   * - ``visit_valid``, ``visit_ready``, ``visit``
+     - Visit command from seq
+   * - ``block_done_valid``, ``block_done``
+     - End of a block's visits

@@ -101,6 +101,7 @@ package mrj_trk_pkg;
   localparam int unsigned LoopStateW = 64;
   localparam int unsigned LoopSatExp = 62;
   localparam int unsigned RunTagW = 2;
+  localparam int unsigned StampW = 20;
 
   // APB
   localparam int unsigned ApbAddrW = 16;
@@ -285,11 +286,13 @@ package mrj_trk_pkg;
     logic signed [IntervalW-1:0] q;
   } trk_int_iq_t;
 
-  // Corr to sync at a cut, sums indexed by trk_tap_e
+  // Corr to sync at a cut, sums indexed by trk_tap_e. The stamp is the low
+  // bits of the cycle count when the record was written, for UPDATE_MAX.
   typedef struct packed {
     logic [ChannelW-1:0]        channel;
     logic [RunTagW-1:0]         tag;
     logic [EpochW-1:0]          epoch;
+    logic [StampW-1:0]          stamp;
     trk_corr_iq_t [NumTaps-1:0] sums;
   } trk_record_t;
 
@@ -300,6 +303,7 @@ package mrj_trk_pkg;
     logic [EpochW-1:0]         last_epoch;
     logic [EpochsW-1:0]        epochs;
     logic                      four_quadrant;
+    logic [StampW-1:0]         stamp;
     trk_int_iq_t [NumTaps-1:0] sums;
   } trk_interval_t;
 
@@ -584,6 +588,77 @@ package mrj_trk_pkg;
     trk_coef_e    coef;
     trk_amount_e  amount;
   } trk_uop_t;
+
+  // Top-level interfaces between the units
+
+  // Ctrl to codegen, corr, sync and loops, one an accepted start. Each unit
+  // keeps what it needs of the configuration and clears the channel's state.
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    logic [RunTagW-1:0]  tag;
+    trk_chan_cfg_t       cfg;
+  } trk_chan_start_t;
+
+  // Corr to ctrl, at a loop overrun
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    logic [RunTagW-1:0]  tag;
+  } trk_corr_status_t;
+
+  // Sync to ctrl, after every taken record that changes the channel's status
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    logic [RunTagW-1:0]  tag;
+    logic                bit_sync;
+    logic                sec_sync;
+    logic                inverted;
+    logic                ev_bit_sync;
+    logic                ev_sec_sync;
+    logic                ev_record_overrun;
+  } trk_sync_status_t;
+
+  // Loops to ctrl, after every update
+  typedef struct packed {
+    logic [ChannelW-1:0]     channel;
+    logic [RunTagW-1:0]      tag;
+    trk_loop_state_e         mode;
+    logic signed [LockW-1:0] pl;
+    logic                    cn0_valid;
+    logic [Cn0W-1:0]         cn0;
+    logic                    ev_phase_lock;
+    logic                    ev_loss_of_lock;
+  } trk_loop_status_t;
+
+  // APB word access to a code RAM: memory codes and residue tables in
+  // codegen, secondary codes in sync. The index is the word offset in the
+  // space (slot x words a slot + word).
+  typedef enum logic [1:0] {
+    CODE_SPACE_MEM     = 2'd0,
+    CODE_SPACE_SEC     = 2'd1,
+    CODE_SPACE_RESIDUE = 2'd2
+  } trk_code_space_e;
+
+  localparam int unsigned CodeIndexW = 11;
+
+  typedef struct packed {
+    logic                  write;
+    trk_code_space_e       space;
+    logic [CodeIndexW-1:0] index;
+    logic [ApbDataW-1:0]   wdata;
+    logic [3:0]            strb;
+  } trk_code_access_t;
+
+  // Ctrl to codegen, an accepted TABLE_BUILD
+  typedef struct packed {
+    logic             table_id;
+    logic [ChipW-1:0] prime;
+  } trk_table_build_t;
+
+  typedef struct packed {
+    logic             building;
+    logic             valid;
+    logic [ChipW-1:0] prime;
+  } trk_table_status_t;
 
   // Sample input and visit sequencer
 

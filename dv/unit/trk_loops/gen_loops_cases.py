@@ -99,7 +99,7 @@ class Case:
         for tap in reversed(range(TAPS)):
             sums += [(INTERVAL_W, self.sums[tap][0]), (INTERVAL_W, self.sums[tap][1])]
         interval = [(CHANNEL_W, self.channel), (2, self.tag), (32, self.last_epoch), (5, self.epochs),
-                    (1, self.four_quadrant)] + sums
+                    (1, self.four_quadrant), (20, 0)] + sums
         c = self.cfg
         cfg = [(2, c["pull_in"]), (2, c["track"]), (5, c["epoch_ms"]), (1, c["bump_on"]), (8, c["bump_window"]),
                (8, c["bump_count"]), (24, c["aid"]), (32, c["carr_word"]), (33, c["code_word"])]

@@ -283,6 +283,7 @@ module mrj_trk_corr_lanes
           channel: beat4_q.channel,
           tag: beat4_q.tag,
           epoch: beat4_q.epoch,
+          stamp: '0,
           sums: acc_q
       };
 
