@@ -1,16 +1,18 @@
 #!/usr/bin/env bash
-# Slow-corner synthesis and its figures: tools/synth.sh [TOP [FILE_LIST ..]]
+# Slow-corner synthesis and its figures: [SYNTH_BUILD=trk_product] tools/synth.sh [TOP [FILE_LIST ..]]
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
+build=${SYNTH_BUILD:-product}
 top=${1:-mrj_top}
 lists=("${@:2}")
 out=${SYNTH_OUT:-build/synth/$top}
 mkdir -p "$out"
+[[ -f rtl/$build.f ]] || { echo "synth: no build list rtl/$build.f" >&2; exit 1; }
 if [[ ${#lists[@]} -eq 0 ]]; then
-  lists=(rtl/product.f)
+  lists=("rtl/$build.f")
 else
-  grep '^+define+' rtl/product.f > "$out/defines.f"
+  grep '^+define+' "rtl/$build.f" > "$out/defines.f"
   lists=("$out/defines.f" "${lists[@]}")
 fi
 
@@ -60,7 +62,9 @@ for source in "${sources[@]}"; do
   [[ -f $source ]] || fail "missing source $source"
 done
 branches=$(printf '%s\n' "${defines[@]}" | sed -n 's/^MRJ_BRANCHES=//p' | tail -n 1)
-[[ -n $branches ]] || fail "MRJ_BRANCHES is not defined"
+if [[ $top == mrj_top && -z $branches ]]; then
+  fail "MRJ_BRANCHES is not defined"
+fi
 
 # The branch, the array and the shift line stay modules, so their flip-flops can be
 # counted. Synthesis times a design with kept modules as a whole before repair, far
@@ -135,7 +139,10 @@ if [[ ${SYNTH_NETLIST_ONLY:-0} == 1 ]]; then
   exit 0
 fi
 
-report=(--top "$top" --branches "$branches" --timing "$out/flat" --counts "$out/${runs[-1]}")
+report=(--top "$top" --timing "$out/flat" --counts "$out/${runs[-1]}")
+if [[ -n $branches ]]; then
+  report+=(--branches "$branches")
+fi
 for lib in "${libs[@]}"; do
   report+=(--lib "$lib")
 done

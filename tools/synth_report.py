@@ -10,6 +10,9 @@ CLOCK_MHZ = 81.84
 FLOPS_PER_BRANCH = 36
 SRAM_BITS = 800 * 1024
 PRODUCT_TOP = "mrj_top"
+TRACKING_TOP = "mrj_trk_top"
+TRACKING_SRAM_BITS = 320 * 1024
+TRACKING_FLOPS = 12000
 BRANCH = "mrj_corr_branch"
 ARRAY = "mrj_corr_array"
 LINE = "mrj_codegen_line"
@@ -118,13 +121,23 @@ def report(args):
         words, width = (int(group) for group in MACRO.match(cell).groups())
         bits += count * words * width
         print(f"  {count:3d} x {cell}")
-    if args.top == PRODUCT_TOP and not macros:
+    if args.top in (PRODUCT_TOP, TRACKING_TOP) and not macros:
         raise Missing("SRAM macros in the product netlist")
-    print(f"  SRAM bits {bits:,} in {sum(macros.values())} macros, limit {SRAM_BITS:,}, "
-          f"{verdict(bits <= SRAM_BITS)}")
+    if args.top == TRACKING_TOP:
+        print(f"  SRAM bits {bits:,} in {sum(macros.values())} macros, plan's budget "
+              f"{TRACKING_SRAM_BITS:,}, {verdict(bits <= TRACKING_SRAM_BITS)}")
+        total = sum(count for cell, count in flat["cells"].items() if cell in flops)
+        print(f"  flip-flops {total:,}, plan's budget {TRACKING_FLOPS:,}, {verdict(total <= TRACKING_FLOPS)}")
+    elif args.top == PRODUCT_TOP:
+        print(f"  SRAM bits {bits:,} in {sum(macros.values())} macros, limit {SRAM_BITS:,}, "
+              f"{verdict(bits <= SRAM_BITS)}")
+    else:
+        print(f"  SRAM bits {bits:,} in {sum(macros.values())} macros")
 
     # Flip-flops of the branch, and of the array and shift line per branch
     if args.top == PRODUCT_TOP:
+        if args.branches is None:
+            raise Missing("the branch count of the product build")
         for module in (BRANCH, ARRAY, LINE):
             if module not in kept_stat:
                 raise Missing(f"the kept module {module} in {args.counts / 'stat.txt'}")
@@ -165,7 +178,7 @@ def main():
     parser.add_argument("--timing", required=True, type=Path, help="folder of the flat run")
     parser.add_argument("--counts", required=True, type=Path, help="folder of the run with kept modules")
     parser.add_argument("--top", required=True)
-    parser.add_argument("--branches", required=True, type=int)
+    parser.add_argument("--branches", type=int, help="branches of the acquisition build")
     parser.add_argument("--lib", required=True, action="append", help="Liberty file, once each")
     args = parser.parse_args()
     try:
