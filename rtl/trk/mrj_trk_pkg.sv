@@ -755,6 +755,14 @@ package mrj_trk_pkg;
     trk_lfsr_state_t     state;
   } trk_seek_result_t;
 
+  // Code state RAM word of a channel. The start writes the start chip and the
+  // code settings, the seek and every visit's write-back the state.
+  typedef struct packed {
+    logic [ChipW-1:0] start_chip;
+    trk_lfsr_code_t   code;
+    trk_lfsr_state_t  state;
+  } trk_lfsr_entry_t;
+
 endpackage
 
 /* verilator lint_on UNUSEDPARAM */

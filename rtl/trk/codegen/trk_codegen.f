@@ -3,3 +3,6 @@ rtl/codegen/mrj_codegen_lfsr.sv
 rtl/trk/codegen/mrj_trk_codegen_ahead.sv
 rtl/trk/codegen/mrj_trk_codegen_advance.sv
 rtl/trk/codegen/mrj_trk_codegen_seek.sv
+rtl/trk/codegen/mrj_trk_codegen_order.sv
+rtl/trk/codegen/mrj_trk_codegen_memory.sv
+rtl/trk/codegen/mrj_trk_codegen.sv
