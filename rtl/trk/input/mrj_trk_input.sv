@@ -272,7 +272,9 @@ module mrj_trk_input
   `MRJ_ASSERT_KNOWN(ReadValidKnown, read_i.valid)
   `MRJ_ASSERT_KNOWN(FlushKnown, flush_i)
   `MRJ_ASSERT(SampleKnown, sample_valid_i |-> !$isunknown(sample_i))
-  `MRJ_ASSERT(RateSupported, 32'(rate_lanes(rate_i)) <= NumLanes)
+  // RATE resets to 20.46 Msps, which a build with fewer lanes does not take,
+  // so the rate is checked only when samples arrive
+  `MRJ_ASSERT(RateSupported, sample_valid_i |-> 32'(rate_lanes(rate_i)) <= NumLanes)
   `MRJ_ASSERT(ReadWordInBlock, read_i.valid |-> read_i.word <= LastWord)
   `MRJ_ASSERT(FlushHoldsWord, flush_i |=> $stable(lane_word_q))
 
