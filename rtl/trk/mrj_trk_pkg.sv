@@ -660,6 +660,19 @@ package mrj_trk_pkg;
     logic [ChipW-1:0] prime;
   } trk_table_status_t;
 
+  // Ctrl's status RAM word of one channel
+  typedef struct packed {
+    logic [7:0]              loop_overruns;
+    logic [7:0]              record_overruns;
+    logic                    cn0_valid;
+    logic [Cn0W-1:0]         cn0;
+    logic signed [LockW-1:0] pl;
+    logic                    inverted;
+    logic                    sec_sync;
+    logic                    bit_sync;
+    trk_loop_state_e         mode;
+  } trk_ctrl_status_t;
+
   // Sample input and visit sequencer
 
   localparam int unsigned BufferWordW = $clog2(VisitClocks);
