@@ -4,10 +4,7 @@ PYTHON ?= python3
 BUILD ?= build
 BUILDS := product pnr formal
 TRK_BUILDS := trk_product trk_pnr trk_formal
-# Top of the tracking builds. While it is empty, every unit is linted as a top of its own
-TRK_TOP :=
-# Tracking units checked one by one in elab until the tracking top exists
-TRK_UNITS := mrj_trk_corr_lanes mrj_trk_loops_core mrj_trk_input mrj_trk_seq mrj_trk_codegen_advance mrj_trk_codegen_seek
+TRK_TOP := mrj_trk_top
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
@@ -35,9 +32,9 @@ lint:
 	done
 	@set -e; for b in $(TRK_BUILDS); do \
 	  echo "lint $$b: verilator -Wall"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$b.f $(if $(TRK_TOP),--top-module $(TRK_TOP),-Wno-MULTITOP); \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$b.f --top-module $(TRK_TOP); \
 	  echo "lint $$b: slang"; \
-	  slang -q -f rtl/$$b.f $(if $(TRK_TOP),--top $(TRK_TOP),-Wno-missing-top); \
+	  slang -q -f rtl/$$b.f --top $(TRK_TOP); \
 	done
 	@echo "lint: all builds clean"
 
@@ -55,15 +52,14 @@ elab:
 	  $(call ELAB_RUN,rtl/$$b.f); \
 	done
 	@set -e; for b in $(TRK_BUILDS); do \
-	  for top in $(if $(TRK_TOP),$(TRK_TOP),$(TRK_UNITS)); do \
-	    echo "elab $$b $$top"; \
-	    $(call ELAB_RUN,rtl/$$b.f,$$top); \
-	  done; \
+	  echo "elab $$b"; \
+	  $(call ELAB_RUN,rtl/$$b.f,$(TRK_TOP)); \
 	done
 	@echo "elab: all builds clean"
 
 synth:
 	$(SYNTH_RUN)
+	SYNTH_BUILD=trk_product $(SYNTH_RUN) $(TRK_TOP)
 
 gps-cycles:
 	$(PYTHON) dv/run.py --sim verilator --build $(BUILD)/long --manifest dv/tb/tests_long.yaml

@@ -7,3 +7,6 @@
 -f rtl/trk/input/trk_input.f
 -f rtl/trk/seq/trk_seq.f
 -f rtl/trk/codegen/trk_codegen.f
+-f rtl/trk/sync/trk_sync.f
+-f rtl/trk/ctrl/trk_ctrl.f
+-f rtl/trk/top/trk_top.f

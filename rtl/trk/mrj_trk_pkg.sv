@@ -776,6 +776,69 @@ package mrj_trk_pkg;
     trk_lfsr_state_t  state;
   } trk_lfsr_entry_t;
 
+  // Epoch processing
+
+  localparam int unsigned MaxBitEpochs = 20;
+  localparam int unsigned SecPosW = $clog2(SecChips);
+  localparam int unsigned SecCountW = $clog2(SecWindowMax);
+  localparam int unsigned BitSumW = CorrW + SecPosW;
+  localparam int unsigned WordBitsW = $clog2(DataBits);
+  localparam int unsigned SecCodeWords = SecSlots * SecChips / ApbDataW;
+  localparam int unsigned HistBinsW = MaxBitEpochs * HistW;
+  localparam int unsigned OpenSumsW = NumTaps * 2 * IntervalW;
+
+  // Channel settings that sync keeps from the start
+  typedef struct packed {
+    logic [RunTagW-1:0]    tag;
+    trk_component_e        component;
+    logic [BitLenW-1:0]    bit_len;
+    logic [EpochsW-1:0]    coh_epochs;
+    logic [HistW-1:0]      bit_count;
+    logic [HistW-1:0]      bit_margin;
+    logic [SecLenW-1:0]    sec_len;
+    logic [SecSlotW-1:0]   sec_slot;
+    logic [SecErrorsW-1:0] sec_errors;
+  } trk_sync_cfg_t;
+
+  typedef struct packed {
+    logic [OpenSumsW-HistBinsW-1:0]     spare;
+    logic [MaxBitEpochs-1:0][HistW-1:0] counts;
+  } trk_sync_hist_t;
+
+  // The histogram lives only until bit sync and the open interval only from
+  // then on, so the two share the same bits of the state word
+  typedef union packed {
+    trk_int_iq_t [NumTaps-1:0] sums;
+    trk_sync_hist_t            hist;
+  } trk_sync_open_t;
+
+  // Sync state RAM word of a channel. Before bit sync, pos is the epoch count
+  // modulo the bit length, which indexes the histogram.
+  typedef struct packed {
+    trk_sync_cfg_t             cfg;
+    logic                      prev_valid;
+    logic [EpochW-1:0]         prev_epoch;
+    logic                      prev_sign;
+    logic                      aligned;
+    logic [SecPosW-1:0]        pos;
+    logic [EpochsW-1:0]        coh_pos;
+    logic                      bit_sync;
+    logic                      sec_sync;
+    logic                      inverted;
+    logic                      declared;
+    logic [HistW-1:0]          hist_max;
+    logic [BitLenW-1:0]        hist_best;
+    logic [HistW-1:0]          hist_second;
+    logic                      bit_open;
+    logic signed [BitSumW-1:0] bit_sum;
+    logic [DataBits-1:0]       word;
+    logic [WordBitsW-1:0]      word_bits;
+    logic [EpochsW-1:0]        open_epochs;
+    trk_sync_open_t            open;
+    logic [SecWindowMax-1:0]   window;
+    logic [SecCountW-1:0]      window_count;
+  } trk_sync_chan_t;
+
 endpackage
 
 /* verilator lint_on UNUSEDPARAM */

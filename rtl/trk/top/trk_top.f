@@ -1,0 +1,2 @@
++incdir+rtl/common
+rtl/trk/top/mrj_trk_top.sv
