@@ -19,7 +19,7 @@ export SIM_RUN_VERILATOR
 
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test test-unit test-model elab synth coverage mutants trials gps-cycles gates clean
+.PHONY: all lint test test-unit test-model elab synth coverage mutants trials trk-trials gps-cycles gates clean
 
 all: lint test elab
 
@@ -66,6 +66,10 @@ gps-cycles:
 
 trials:
 	$(PYTHON) dv/model/trials.py
+
+trk-trials:
+	mkdir -p $(BUILD)
+	$(PYTHON) dv/trk_model/trials.py --record $(BUILD)/trk_trials.jsonl
 
 clean:
 	rm -rf $(BUILD) obj_dir
