@@ -30,6 +30,13 @@ def load_tests(pattern, manifests=None):
     return tests
 
 
+def run_seeds(test, sim):
+    """Seeds of a test; a Verilator run takes verilator_seeds where the test gives them."""
+    if sim == "verilator" and "verilator_seeds" in test:
+        return test["verilator_seeds"]
+    return test.get("seeds", [1])
+
+
 def expand(text, values):
     for key, value in values.items():
         text = text.replace("{" + key + "}", str(value))
@@ -96,6 +103,7 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--args", default="")
+    parser.add_argument("--first-seed", action="store_true", help="run only the first seed of each test")
     parser.add_argument("--manifest", action="append", default=[],
                         help="read these manifests instead of every dv/**/tests.yaml")
     options = parser.parse_args()
@@ -107,7 +115,10 @@ def main():
         return 1
 
     from concurrent.futures import ThreadPoolExecutor
-    work = [(t, s) for t in tests for s in t.get("seeds", [1])]
+    for test in tests:
+        if not run_seeds(test, options.sim):
+            print(f"SKIP  {test['name']:40} not run in {options.sim}: {test.get('verilator_reason', 'no reason given')}")
+    work = [(t, s) for t in tests for s in run_seeds(t, options.sim)[:1 if options.first_seed else None]]
     results = []
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = [(t, pool.submit(run_one, t, s, options.sim, options.build, options.args)) for t, s in work]

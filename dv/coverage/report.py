@@ -102,7 +102,7 @@ def main():
     # Coverage file of every run, checked line by line because the merge passes lines it does not understand
     data = []
     for test in runner.load_tests(options.only):
-        for seed in test.get("seeds", [1]):
+        for seed in runner.run_seeds(test, "verilator"):
             path = os.path.join(build, "tests", f"{test['name']}.s{seed}", "coverage.dat")
             if os.path.exists(path):
                 data.append(path)
