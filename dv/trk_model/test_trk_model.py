@@ -665,3 +665,15 @@ def test_case_folder_regenerates(tmp_path):
     samples, stimulus, expected = cases.read_case(str(folder))
     assert samples.size == int(0.032 * FS)
     assert sum(line.startswith("RECORD") for line in expected) > 20
+
+
+@pytest.mark.parametrize("name", ["trk_top_several", "trk_top_full", "trk_top_few_1", "trk_top_few_2",
+                                  "trk_top_few_3", "trk_top_formal"])
+def test_top_case_folders_regenerate(tmp_path, name):
+    import gen_trk_cases
+    folder = tmp_path / name
+    gen_trk_cases.WRITERS[name](str(folder))
+    committed = os.path.join(os.path.dirname(CASE_DIR), name)
+    for file_name in ("samples.hex", "stimulus.txt", "expected.txt"):
+        with open(os.path.join(committed, file_name)) as old, open(folder / file_name) as fresh:
+            assert old.read() == fresh.read(), f"{name}/{file_name}"
