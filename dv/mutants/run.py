@@ -51,6 +51,13 @@ def build_sources(base, listing):
     return defines, sources
 
 
+def build_of(row):
+    """Layout build list, formal build list and top of the engine that holds the row's file."""
+    if row["file"].startswith("rtl/trk/"):
+        return "rtl/trk_pnr.f", "rtl/trk_formal.f", "mrj_trk_top"
+    return "rtl/pnr.f", "rtl/formal.f", "mrj_top"
+
+
 def prove_equivalent(row, copy):
     """Prove the mutated module equal to the original with eqy on the formal build."""
     module = os.path.splitext(os.path.basename(row["file"]))[0]
@@ -58,7 +65,7 @@ def prove_equivalent(row, copy):
     os.makedirs(work, exist_ok=True)
     sections = []
     for name, base in (("gold", ROOT), ("gate", copy)):
-        defines, sources = build_sources(base, "rtl/formal.f")
+        defines, sources = build_sources(base, build_of(row)[1])
         sections.append(f"[{name}]\nread_slang -D SYNTHESIS {' '.join(defines)} "
                         f"{' '.join(sources)} --top {module}\n"
                         f"prep -top {module}\n")
@@ -106,14 +113,17 @@ def run_mutant(row, build, python):
         handle.writelines(lines)
 
     # A mutant that does not build is no kill; it leaves the table instead
+    layout_list, _, top = build_of(row)
     build_check = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/pnr.f", "--top-module", "mrj_top"],
+        ["verilator", "--lint-only", "-Wno-fatal", "-f", layout_list, "--top-module", top],
         cwd=copy, capture_output=True, text=True)
     if build_check.returncode != 0:
         return row, "build error", build_check.stderr.strip().splitlines()[0] if build_check.stderr.strip() else ""
 
+    # The tracking engine's top-level tests are long, so its rows run one seed of each test
+    first_seed = ["--first-seed"] if row["file"].startswith("rtl/trk/") else []
     result = subprocess.run(
-        [python, os.path.join(copy, "dv", "run.py"), "--only", row["test"].replace("|", ","), "--jobs", "1",
+        [python, os.path.join(copy, "dv", "run.py"), "--only", row["test"].replace("|", ","), "--jobs", "1", *first_seed,
          "--build", os.path.join(copy, "build", "tests")],
         cwd=copy, capture_output=True, text=True)
     output = result.stdout + result.stderr
@@ -142,11 +152,12 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--python", default=sys.executable)
+    parser.add_argument("--units", default="", help="comma-separated units to run instead of the active ones")
     options = parser.parse_args()
 
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
-    units = active_units()
+    units = set(options.units.split(",")) if options.units else active_units()
     chosen = [row for row in rows if row["unit"] in units]
     waived = {row["id"] for row in rows if row.get("waiver")}
     if not chosen:
