@@ -158,6 +158,8 @@ def main():
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     units = set(options.units.split(",")) if options.units else active_units()
+    # The copies run with their own folder as the working folder
+    options.build = os.path.abspath(options.build)
     chosen = [row for row in rows if row["unit"] in units]
     waived = {row["id"] for row in rows if row.get("waiver")}
     if not chosen:
