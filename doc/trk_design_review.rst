@@ -7,13 +7,14 @@ reviewer worked concrete cases through it, recomputed its budgets and
 reported the faults that could be shown. The plan's own figures held: 31
 blocks of 2,640 cycles a millisecond, 33 cycles a visit at every rate, at
 most 2,176 of the 2,640 cycles of a block in visits, 22-bit epoch sums and
-about 255 Kbit of memories. Five faults were found between the units, and
-a sixth (T6) was found while the correlator lanes were built.
+about 255 Kbit of memories. Five faults were found between the units. T6
+was found while the correlator lanes were built, and T7 and T8 when the
+units were first run together at the top level.
 
 Each row gives the failing case, its severity, the fix now in the plan and
-in ``doc/trk_interface.rst``, and the test that covers it. The top-level
-tests need the tracking top, which is not built yet, so they are listed as
-planned with the names they will have in the test suite.
+in ``doc/trk_interface.rst``, and the test that covers it. Tests that are
+not written yet are listed as planned, with the names they will have in the
+test suite.
 
 .. list-table::
    :header-rows: 1
@@ -40,10 +41,12 @@ planned with the names they will have in the test suite.
        is needed.
      - Sequencer unit tests ``trk_seq_one``, ``trk_seq_two``,
        ``trk_seq_three``, ``trk_seq_full`` and ``trk_seq_tight*``, and the
-       assertion ``FetchAfterWriteBack``. Planned: ``trk_update_offsets``
-       (loop writes at every cycle offset of the fetch-to-write-back window)
-       and ``trk_few_channels`` (one, two and three channels), every update
-       applied at its e+2 cut against the model
+       assertion ``FetchAfterWriteBack``. Top-level tests ``trk_top_few_1``,
+       ``trk_top_few_2`` and ``trk_top_few_3`` (one, two and three channels,
+       every update applied at its e+2 cut against the model) pass.
+       ``trk_top_update_offsets`` reaches offsets 1 to 51 of the
+       fetch-to-write-back window with every update equal to the model, but
+       not offset 0, so it is a known issue
    * - T2
      - B1I at 20.46 Msps and +42 kHz has 55 Hz of code Doppler, so 20 lanes
        cover 2.00005 chips a clock and the chip window must step by 3 about
@@ -57,10 +60,10 @@ planned with the names they will have in the test suite.
        clock is refused.
      - Code generator unit tests ``trk_codegen_three`` (3 chips every clock
        across the period end) and ``trk_codegen_short``, and the lanes' test
-       ``trk_corr_doppler`` at plus and minus 42 kHz. Planned:
-       ``trk_doppler_limits`` (B1I, C/A, E1C and B1C at plus and minus
-       42 kHz with code Doppler, long enough for the extra step, against the
-       model)
+       ``trk_corr_doppler`` at plus and minus 42 kHz. Top-level test
+       ``trk_top_doppler`` (C/A at plus and minus 42 kHz with code Doppler,
+       45 ms, against the model). Planned: B1I, E1C and B1C in the same
+       test, which need their code sources
    * - T3
      - Searching the secondary code at one phase a clock on the record path
        costs 1,800 cycles a record for an L1C or B1C pilot. With 48 pilots
@@ -101,7 +104,9 @@ planned with the names they will have in the test suite.
        the correlator drop every item with a stale tag.
      - Planned: ``trk_restart_in_flight`` (stop and restart while the
        channel's record, interval and update are each still queued; the new
-       run's records and words against the model)
+       run's records and words against the model). The tag checks of sync
+       and the loops were run against the model in their designers' scratch
+       testbenches only
    * - T6
      - Found while building the correlator lanes. E1C with d2 = 12/16 chip: a
        clock ends with the prompt 0.2 chip past the code period end and the
@@ -116,3 +121,27 @@ planned with the names they will have in the test suite.
      - Unit tests ``trk_corr_cuts``, ``trk_corr_back_to_back`` and
        ``trk_corr_reset``, and the lanes' assertion ``HistoryKept``. The
        top-level test ``trk_bump_step_edges`` is planned.
+   * - T7
+     - Found at the top level. A start visit whose start sample lies in lane
+       word 21 or later (at 20.46 Msps) gets its first word after the next
+       visit's fetch. A correlator that holds one fetched visit, or a code
+       generator primed at the fetch, gives the start visit the next
+       channel's state (85 of 142 records wrong in ``trk_top_several``).
+     - wrong result
+     - The correlator keeps two visit slots, and the code generator holds a
+       fetched entry until its window advance has handed the previous visit
+       its primed state.
+     - Top-level tests ``trk_top_several`` and ``trk_top_full``, and the
+       code generator's assertions ``FetchedFree`` and ``StartPrimed``
+   * - T8
+     - Found while building the control unit. A start completes and an item
+       of the old run (a status or event) reaches ctrl in the two cycles
+       before the sequencer shows the new tag, so it passes the tag check
+       and sets the new run's status.
+     - wrong result
+     - Ctrl treats a started channel as active with its new tag for four
+       cycles from the status clear, until the sequencer's tag has caught
+       up. Codegen, corr, sync and the loops also compare with the tag they
+       took from the start.
+     - Planned: ``trk_restart_in_flight``. No top-level test restarts a
+       channel yet
