@@ -4,7 +4,7 @@ import math
 
 from . import sources
 from .config import ChannelConfig
-from .engine import CONFIG_BASE, PROFILE_BASE, REG, Op
+from .engine import CONFIG_BASE, MEMCODE_BASE, PROFILE_BASE, REG, SECCODE_BASE, Op
 
 L1_HZ = 1575.42e6
 CA_CHIP_RATE = 1.023e6
@@ -99,4 +99,85 @@ def ca_setup(rate, tic_period=0):
                     loss=math.floor(0.3 * 2 ** 15), cn0_thresh=0)
     ops += profile_ops(0, 0, loop_profile(fs, 1, 8, pll_hz=18.0, fll_hz=25.0, dll_hz=4.0, pll_order=2, fll_order=1))
     ops += profile_ops(0, 1, loop_profile(fs, 1, 8, pll_hz=15.0, dll_hz=1.0))
+    return ops
+
+
+# Tuned profiles for the loop trials
+
+CA_PULL_IN, CA_TRACK, E1C_PULL_IN, E1C_TRACK = range(4)
+E1C_CODE_LEN = 4092
+E1C_SECONDARY_LEN = 25
+
+
+def code_slope(near, boc):
+    """Chips of code error per unit of the early-minus-late discriminator D in its linear range."""
+    spacing = near / 16
+    if boc:
+        # BOC(1,1) falls three times as fast as BPSK around its peak
+        return (1 - 3 * spacing) / 3
+    return 1 - spacing
+
+
+def tuned_profile(fs_hz, epoch_ms, near, pll_hz, rate=0.0, fll_hz=0.0, dll_hz=0.0, boc=False):
+    """Second-order PLL with an optional slow rate state, first-order FLL and first-order DLL.
+
+    Each loop is given by its noise bandwidth in hertz. The rate state gets rate x wn^3 Te^2, so that
+    0.2 removes the lag of a Doppler ramp within a second without the ringing of a full third-order loop.
+    """
+    words_per_hz = 2.0 ** 32 / fs_hz
+    epoch = epoch_ms * 1e-3
+    wn = pll_hz / 0.53
+    pll = [1.414 * wn, wn ** 2 * epoch, rate * wn ** 3 * epoch ** 2]
+
+    # The FLL feeds the frequency state only, which it shares with the PLL
+    fll = [4 * fll_hz, 0.0]
+    carrier = [v * words_per_hz * 2.0 ** -16 for v in pll + fll]
+    code = code_slope(near, boc) * 4 * dll_hz * words_per_hz * 2.0 ** -15
+    return [coefficient(v) for v in carrier + [code, 0.0]]
+
+
+def trial_lock_ops(time):
+    """Lock settings shared by the C/A and E1C channels of the trials."""
+    return lock_ops(time, pl_shift=3, cn0_log2=4, loss_count=20, lock=math.floor(0.65 * 2 ** 15),
+                    loss=math.floor(0.25 * 2 ** 15), cn0_thresh=0)
+
+
+def trial_setup(rate, tic_period=0):
+    """Rate, lock settings and the four tuned profiles at time 0."""
+    fs = RATE_HZ[rate]
+    ops = [Op(0, "W", REG["RATE"], rate), Op(0, "W", REG["TIC_PERIOD"], tic_period)]
+    ops += trial_lock_ops(0)
+    ops += profile_ops(0, CA_PULL_IN, tuned_profile(fs, 1, 8, pll_hz=20.0, rate=0.2, fll_hz=10.0, dll_hz=8.0))
+    ops += profile_ops(0, CA_TRACK, tuned_profile(fs, 1, 8, pll_hz=20.0, rate=0.2, dll_hz=0.5))
+    ops += profile_ops(0, E1C_PULL_IN,
+                       tuned_profile(fs, 4, 4, pll_hz=15.0, rate=0.2, fll_hz=8.0, dll_hz=12.0, boc=True))
+    ops += profile_ops(0, E1C_TRACK, tuned_profile(fs, 4, 4, pll_hz=15.0, rate=0.2, dll_hz=1.0, boc=True))
+    return ops
+
+
+def ca_trial_config(prn, fs_hz, doppler_hz, code_phase_chips, start_sample):
+    """C/A channel on the tuned profiles, with bit sync held back until the loop has settled."""
+    return ca_config(prn, fs_hz, doppler_hz, code_phase_chips, start_sample, coh=10, bit_count=20,
+                     bit_margin=10, pull_in=CA_PULL_IN, track=CA_TRACK)
+
+
+def e1c_config(fs_hz, doppler_hz, code_phase_chips, start_sample, mem_slot=0, sec_slot=0):
+    """E1C-like pilot: memory code with BOC, 25-chip secondary code, 4 ms epochs."""
+    rate = CA_CHIP_RATE * (1.0 + doppler_hz / L1_HZ)
+    word = code_word(rate, fs_hz)
+    phase = int(round((code_phase_chips % E1C_CODE_LEN) * 2.0 ** 32)) % (E1C_CODE_LEN << 32)
+    return ChannelConfig(
+        source=2, boc=1, pilot=1, mem_slot=mem_slot, sec_slot=sec_slot, code_len=E1C_CODE_LEN,
+        sec_len=E1C_SECONDARY_LEN, sec_errors=3, bit_len=1, coh=5, near=4, far=8, pull_in=E1C_PULL_IN,
+        track=E1C_TRACK, epoch_ms=4, bump_window=20, bump_count=12, aid=round(2.0 ** 32 / 1540),
+        carr_word=carrier_word(doppler_hz, fs_hz), code_word_frac=word & 0xFFFF_FFFF, code_word_int=word >> 32,
+        start_chip=phase >> 32, start_frac=phase & 0xFFFF_FFFF, start_sample=start_sample)
+
+
+def code_ops(time, mem_slot, chips, sec_slot, secondary):
+    """Writes of a memory code and a secondary code into their slots."""
+    ops = [Op(time, "W", MEMCODE_BASE + 512 * mem_slot + 4 * i, word)
+           for i, word in enumerate(sources.chips_to_words(chips, 128))]
+    ops += [Op(time, "W", SECCODE_BASE + 256 * sec_slot + 4 * i, word)
+            for i, word in enumerate(sources.chips_to_words(secondary, 64))]
     return ops
