@@ -113,12 +113,14 @@ def run_mutant(row, build, python):
         handle.writelines(lines)
 
     # A mutant that does not build is no kill; it leaves the table instead
+    # Both front ends of the lint step must take it, as they take every build
     layout_list, _, top = build_of(row)
-    build_check = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-f", layout_list, "--top-module", top],
-        cwd=copy, capture_output=True, text=True)
-    if build_check.returncode != 0:
-        return row, "build error", build_check.stderr.strip().splitlines()[0] if build_check.stderr.strip() else ""
+    for command in (["verilator", "--lint-only", "-Wno-fatal", "-f", layout_list, "--top-module", top],
+                    ["slang", "-q", "-f", layout_list, "--top", top]):
+        build_check = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+        if build_check.returncode != 0:
+            text = (build_check.stderr + build_check.stdout).strip()
+            return row, "build error", text.splitlines()[0] if text else ""
 
     # The tracking engine's top-level tests are long, so its rows run one seed of each test
     first_seed = ["--first-seed"] if row["file"].startswith("rtl/trk/") else []
