@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each entry names a missed target, an open weakness or a part not built yet,
-with its reason. No test of the suite is known to fail at the time of writing.
-A failing test that is added later stays in the suite, is marked with
+with its reason. One test of the suite is known to fail, the tracking
+engine's ``trk_top_update_offsets`` (below). A failing test stays in the suite, is marked with
 ``known_issue`` in its ``tests.yaml`` and is listed here. A proof that does
 not pass yet runs in ``make formal`` from the list ``FORMAL_KNOWN`` and is
 listed here as well.
@@ -124,10 +124,61 @@ margin. A smaller margin would trade that area for risk, so it was left.
 Tracking engine
 ---------------
 
-The tracking engine is under construction. Its specification
-(``doc/trk_interface.rst``), package, register header, bit-true model and
-five units with their own testbenches exist. It has no top yet, so none of
-the plan's figures is measured.
+The tracking engine is under construction and not part of release 1.0. All
+eight units run together at the top level for GPS L1 C/A, and the top-level
+tests compare every record, interval, update, data word, measurement and
+register response with the model. What is missing or missed is listed here.
+
+Failing tests
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``trk_top_update_offsets``
+     - Updates land at offsets 1 to 51 of their channel's fetch-to-write-back
+       window, every one equal to the model, but never at offset 0, the cycle
+       of the channel's own visit command. The correlator takes no loop write
+       in a fetch cycle, and in this case no update was offered in one
+       either, so the test cannot reach the offset as it stands.
+
+Missed targets
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - 19,286 flip-flops in the product build against the plan's 12,000
+       (``make synth``)
+     - Measured once, with no reduction tried yet. Synthesized unit by unit,
+       ctrl has 5,331 (2,304 in the data FIFO, whose three registers answer
+       without wait states, 704 in the per-channel slot copies, 616 in the
+       profiles and 512 event bits), corr 3,688 (1,579 in the lanes, most of
+       the rest in the two visit slots), seq 2,890 (2,048 in the start
+       samples, which every boundary compares at once), loops 2,844 (1,879
+       in the arithmetic core), sync 1,638 and codegen 1,626.
+   * - E1C phase lock within 300 ms in 61 of 200 trials (30.5%) and
+       secondary sync within 400 ms in 80 of 200 (40.0%), against the plan's
+       95% and 99% (``make trk-trials``)
+     - Before secondary sync an E1C interval is one 4 ms epoch of unknown
+       sign, so the frequency loop reads the frequency modulo 125 Hz, and a
+       start more than 62.5 Hz off locks 125 Hz away (95 of the 119 such
+       starts). Of the 81 starts within 62.5 Hz, 57 lock in time and 74
+       sync. No secondary phase was wrong in this run, but one false lock
+       found a wrong phase in an earlier, shorter run. The specification has
+       no fix yet. Firmware can start within 62.5 Hz or retry at 125 Hz.
+   * - C/A lock held for 10 s at 30 dB-Hz and 100 Hz/s in 89 of 100 trials,
+       against the plan's 95% (``make trk-trials``)
+     - The loops switch to the tracking profile at phase lock, but the
+       interval grows from 1 ms to 10 ms only at bit sync, so one phase-loop
+       bandwidth must serve both. 20 Hz was the best of the settings tried.
+       A third profile taken at bit sync would remove the conflict.
 
 Not built yet
 ~~~~~~~~~~~~~
@@ -138,23 +189,32 @@ Not built yet
 
    * - Item
      - Reason
-   * - ``mrj_trk_top``, ``mrj_trk_sync``, ``mrj_trk_ctrl``, the rest of
-       ``mrj_trk_corr`` (NCO state and accumulator RAMs, pending entries,
-       record write, measurements) and of ``mrj_trk_loops`` (loop-state RAM,
-       interval intake, update write)
-     - Not written yet. The top-level tests of ``doc/trk_design_review.rst``
-       (T1 to T6) are planned and need the top.
-   * - Weil and memory codes, secondary-code slots and the codegen top with
-       its code state RAM
-     - The code generator covers LFSR codes only.
+   * - Weil and memory-code windows, and the residue-table builders
+     - The code generator makes every window from the channel's LFSR
+       fields. Table builds are taken with no effect, both tables stay
+       invalid (so Weil starts are refused with ``ERR_TABLE_INVALID``) and
+       ``RESIDUE`` reads return 0. The memory-code RAM and its APB path are
+       built.
+   * - Secondary-code synchronization
+     - The matcher, the sign-window snapshots, ``SEC_SYNC``, the polarity and
+       the secondary wipe-off are not built. The secondary-code RAM and its
+       APB path are. A channel with a secondary code stays unaligned and
+       passes one-epoch intervals, which the specification requires before
+       secondary sync.
+   * - Top-level tests of BOC, bump-jump (T4), the secondary-code load (T3),
+       B1I, E1C and B1C at the Doppler limits (T2), and channel control
+     - Stop and restart (T5), ``START_LATE``, configuration writes to a
+       running channel, reset in mid-run, data FIFO pops and overflow, the
+       interrupt, APB accesses racing visits and random traffic are not
+       tested at the top level yet.
+   * - Formal proofs of the tracking engine
+     - None written yet.
+   * - Layout of the tracking builds
+     - ``make pnr`` covers the acquisition engine only.
    * - The tracking model's cycle-timed outputs
      - ``VISIT_MAX``, ``UPDATE_MAX``, wait states, ``irq_o``, event and status
        registers over time, the overruns, data FIFO overflow and reset in
        mid-run are not modelled yet.
-   * - The tracking builds in synthesis and layout
-     - The units were synthesized one by one with the synthesis script at
-       the package's default sizes. No make target synthesizes the tracking
-       product build yet.
 
 Open weaknesses
 ~~~~~~~~~~~~~~~
@@ -165,25 +225,58 @@ Open weaknesses
 
    * - Item
      - Reason
-   * - Phase lock within 300 ms at 38 dB-Hz is not shown
-     - With the model's test profiles 4 of 20 runs locked in time. The loop
-       profiles are a working choice for the tests, not a tuned design, and
-       the 200-trial runs are not written.
    * - The C/N0 estimate reads low when the prompt amplitude varies
      - An E1C-like signal at 50 dB-Hz read 22 to 33 dB-Hz at 4.092 Msps in
        the model, because of the code loop's dead zone at whole samples a
-       chip, so a loss-of-lock test on C/N0 can fire on strong signals.
-   * - Little setup margin in the correlator lanes and the sequencer
+       chip, so a loss-of-lock test on C/N0 can fire on strong signals. With
+       the tuned profiles it read a median 26.8 dB-Hz for a true 30 dB-Hz at
+       the end of the hold trials, which therefore leave ``CN0_THRESH`` off.
+   * - Tracking cover points not reached
+     - Many cover points of the tracking units mark cases of the tests not
+       written yet (restarts, refusals, overruns, FIFO overflow, measurement
+       corner cases). ``make coverage`` lists them in its exclusions with
+       this reason.
+   * - Little setup margin in several tracking units
      - Synthesized alone at the slow corner, the lanes meet 81.84 MHz by
-       +0.03 ns and the sequencer by +0.02 ns (layout estimates). Their worst
-       paths start at input ports under the constraints' 30% input delay, so
-       the units that drive them must do so from registers.
-   * - A loop update takes up to 154 cycles
-     - The plan's figure is about 150. 64 channels take about 9,900 cycles,
-       within the specification's 16,384-cycle bound.
+       +0.03 ns, the sequencer by +0.02 ns, sync by +0.04 ns, loops by
+       +0.06 ns and ctrl by +0.08 ns (layout estimates). The whole product
+       build meets it by +0.26 ns.
+   * - A loop update takes up to 163 cycles with its RAM accesses
+     - The plan's figure is about 150. 64 queued intervals take about
+       10,400 cycles, within the specification's 16,384-cycle bound.
+   * - Memories above the plan's lines
+     - The loop-state RAM holds 40,960 bits against the plan's 24 Kbit,
+       because a channel's entry is 574 bits. Ctrl keeps the configuration as
+       19 unpacked words a channel (40 Kbit), and sync uses thirteen 64 x 64
+       macros (0.66 mm2). The total of 303,104 bits stays within the plan's
+       320 Kbit.
+   * - A stopped armed channel's seek is not dropped
+     - The code generator has no stop input, so the seek still runs for up
+       to C + 64 cycles, keeps ``STATUS`` bit 13 set and delays the seeks
+       queued behind it. The sequencer ignores its result.
+   * - A restart of a channel whose seek is still queued keeps its place
+     - The seek order holds each channel once, so the restarted channel is
+       not moved to the back.
+   * - Profile and lock writes while an old interval is in the loops
+     - They are allowed once no channel is active, but an interval of a
+       stopped channel can still be in the loops, whose core then sees its
+       inputs change during an update (assertion ``CoreInputsHeld``).
+   * - The loops' ``CodeWordClamped`` check is not qualified by a valid
+       update
+     - From a random start state its inputs can hold a low clamp above the
+       high one while no update runs, and the check fails at time 0. No
+       committed test starts the loops from a random state.
+   * - Sync positions after the epoch count wraps
+     - Positions follow epoch differences, so after the 2^32 wrap (49.7 days
+       at 1 ms) they can differ from the specified position when the bit or
+       secondary length does not divide 2^32.
+   * - Records that each follow an epoch gap
+     - Sync takes 33 more cycles for each, so 64 of them take about 4,700
+       cycles, more than a block but within the 20,000-cycle bound on an
+       item's time in flight.
    * - The sequencer keeps every channel's start sample in flip-flops
-     - 2,048 of its 2,890 flip-flops. Reading them from the configuration RAM
-       would save about 0.1 mm2.
+     - 2,048 of its 2,890 flip-flops, because every boundary compares all of
+       them at once.
    * - The sample input's 33-word flop array can be read past its end in
        the elaboration check's view
      - ``make elab`` warns on the read in ``mrj_ram_sp_mask``. The reads are

@@ -8,8 +8,9 @@ reported the faults that could be shown. The plan's own figures held: 31
 blocks of 2,640 cycles a millisecond, 33 cycles a visit at every rate, at
 most 2,176 of the 2,640 cycles of a block in visits, 22-bit epoch sums and
 about 255 Kbit of memories. Five faults were found between the units. T6
-was found while the correlator lanes were built, and T7 and T8 when the
-units were first run together at the top level.
+was found while the correlator lanes were built, T7 and T8 when the units
+were first run together at the top level, and T9 and T10 in the model's loop
+trials.
 
 Each row gives the failing case, its severity, the fix now in the plan and
 in ``doc/trk_interface.rst``, and the test that covers it. Tests that are
@@ -145,3 +146,22 @@ test suite.
        took from the start.
      - Planned: ``trk_restart_in_flight``. No top-level test restarts a
        channel yet
+   * - T9
+     - Found in the model's trials. E1C started 100 Hz off: before secondary
+       sync every interval is one 4 ms epoch of unknown sign, so the
+       two-quadrant frequency discriminator reads the frequency modulo
+       125 Hz, and the loop pulls to 125 Hz off the signal, where the phase
+       loop also locks and raises ``PHASE_LOCK``.
+     - missed target
+     - None in the specification yet. Firmware can start within 62.5 Hz or
+       retry 125 Hz away.
+     - ``make trk-trials`` (E1C lock in 61 of 200 trials)
+   * - T10
+     - Found in the model's trials. A C/A channel switches to its tracking
+       profile at phase lock, with 1 ms intervals, and its intervals grow to
+       10 ms only at bit sync. No single phase-loop bandwidth keeps lock at
+       30 dB-Hz and 100 Hz/s over both interval lengths.
+     - missed target
+     - None yet. A third profile taken at bit sync would separate the two.
+     - ``make trk-trials`` (lock held in 89 of 100 trials)
+

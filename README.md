@@ -9,8 +9,8 @@ noise detection. Firmware drives it through APB4 registers and a job queue.
 The target is IHP SG13G2 at 81.84 MHz.
 
 This is release 1.0 of the acquisition engine. The same repository also holds
-the first parts of a 64-channel tracking engine (`mrj_trk_*`), which is under
-construction and not part of the release (see "Tracking engine" below).
+a 64-channel tracking engine (`mrj_trk_*`), which is under construction and
+not part of the release (see "Tracking engine" below).
 
 ```
                  +-------------+    +-------------+    +-------------+    +---------+    +-------------+
@@ -50,7 +50,7 @@ construction and not part of the release (see "Tracking engine" below).
 | --- | --- |
 | `rtl/` | SystemVerilog, one folder a unit, and the build lists `product.f` (256 branches), `pnr.f` (32 branches) and `formal.f` (8 branches, 4 segments); the tracking engine in `rtl/trk/` with `trk_product.f` (64 channels, 20 lanes), `trk_pnr.f` (8 channels) and `trk_formal.f` (4 channels, 2 lanes) |
 | `dv/` | Bit-true Python models (`dv/model`, and `dv/trk_model` for the tracking engine), unit and top-level testbenches, the gate-level testbench (`dv/gates`), test cases and the mutant table |
-| `doc/` | Interface specification, design description, design review, known issues, and the tracking engine's interface specification and design review |
+| `doc/` | Interface specification, design description, design review, known issues, and the tracking engine's interface specification, design description and design review |
 | `syn/` | Constraints for synthesis and layout |
 | `formal/` | Proof harnesses and their task files |
 | `tools/` | Flow tool commands and versions (see `tools/README.rst`) |
@@ -61,11 +61,12 @@ construction and not part of the release (see "Tracking engine" below).
 ```
 make lint      # Verilator -Wall and slang on the three builds of each engine
 make test      # model self-tests, unit and top-level testbenches
-make elab      # elaboration checks of the three builds, and of each tracking unit
-make synth     # synthesis of the product build, flip-flop and SRAM figures
+make elab      # elaboration checks of the three builds of each engine
+make synth     # synthesis of both product builds, flip-flop and SRAM figures
 make gates     # the synthesized product netlist in the simulator: reset from unknown state and one GPS case
 make gps-cycles  # the two GPS searches on the product build, cycles against 7.2 M
 make trials    # detection and false-alarm trials on the model
+make trk-trials  # lock, hold and sync trials of the tracking engine's model
 make formal    # SymbiYosys proofs on the 8-branch build
 make coverage  # line and branch coverage from Verilator runs of every test
 make pnr       # layout of the 32-branch build, timing at both corners, equivalence
@@ -74,8 +75,8 @@ make mutants   # the mutant table, each mutant against its test
 
 `.ci/run` installs the Python packages into `build/venv` and runs `make lint`,
 `make elab`, `make formal`, `make mutants`, `make coverage` and `make test`.
-`make synth`, `make gates`, `make gps-cycles`, `make trials` and `make pnr`
-run outside CI.
+`make synth`, `make gates`, `make gps-cycles`, `make trials`, `make trk-trials`
+and `make pnr` run outside CI.
 The flow tools and their versions are listed in `tools/README.rst`; outside
 `tools/` the repository speaks only of synthesis, the router and the
 simulator.
@@ -140,17 +141,55 @@ are listed with the other open items in `doc/known_issues.rst`.
 
 ## Tracking engine
 
-The 64-channel tracking engine is being built in the same repository. Its
-interface specification (`doc/trk_interface.rst`), design review
-(`doc/trk_design_review.rst`), package, register header and bit-true
-closed-loop model (`dv/trk_model`) exist. Of its RTL, the correlator's lane
-datapath, the loop arithmetic core, the sample input, the visit sequencer and
-the LFSR code generator are written, each with its own testbench in `make
-test`, and linted and elaborated unit by unit. The top, the sync and control
-units and the remaining parts of corr, loops and codegen are not written, so
-the plan's figures are not measured at the top level yet. `doc/known_issues.rst`
-lists what is missing. One figure comes from a unit testbench:
+The 64-channel tracking engine (`mrj_trk_top`) is being built in the same
+repository and is not part of release 1.0. It takes the same sample port,
+collects samples into blocks of 2,640 cycles, and visits every running
+channel once a block at up to 20 samples a clock, so one set of five complex
+correlators, one code generator and one loop datapath serve all channels.
+Its interface specification is `doc/trk_interface.rst`, its design
+description `doc/trk_design.rst`, its design review
+`doc/trk_design_review.rst` and its register header `sw/mrj_trk_regs.h`.
+
+```
+ sample_i --> mrj_trk_input --lane words--> mrj_trk_corr --records--> mrj_trk_sync --intervals--> mrj_trk_loops
+                  ^                           ^      |                     |                          |
+                  | reads            visits   |      | steps               | data words               |
+               mrj_trk_seq ----------> mrj_trk_codegen (chip window)        v                          |
+                  ^                                  ^              mrj_trk_ctrl <-- status ----------+
+                  | starts, stops                    | updates            ^       corr <-- updates ---+
+                  +------------------- mrj_trk_ctrl -+                    |
+                                                                   APB4 <-+--> irq_o
+```
+
+All eight units are built and run together at the top level for GPS L1 C/A
+(LFSR codes): sample input, visit sequencer, code generator with its seek
+and code-state RAM, correlator with its NCO, sums and pending-update RAMs,
+epoch processing with bit sync, data words and coherent intervals, the loops
+(FLL-aided PLL, carrier-aided DLL, lock and C/N0 detectors) and the APB
+control unit. The top-level testbench `dv/trk_tb/tb_trk_top.sv` replays cases
+of the bit-true model `dv/trk_model` and compares every record, interval,
+loop update, data word, measurement and register response with it. Weil and
+memory-code windows, secondary-code synchronization, BOC bump-jump and the
+channel-control and error cases are not built or not tested yet, as
+`doc/known_issues.rst` lists.
 
 | Figure | Measured | Limit | Target |
 | --- | --- | --- | --- |
-| Visits of one block with 64 channels and a cut in every visit, sequencer and sample input alone with the correlator's cut clock modelled | 2,190 cycles (83% of 2,640) | 2,192 (the specification's bound) | `make test` (`trk_seq_full`) |
+| C/A channel from 150 Hz and half a chip off to bit sync, phase lock and a data word, against the model | equal to the model; bit sync at 75 ms, phase lock at 171 ms | equal | `make test` (`trk_top_ca_lock`) |
+| Visits of one block, 64 channels whose epochs all end in one block, at the top | 2,190 cycles (83% of 2,640) | 2,244 (the plan's 85%), 2,192 (the specification's bound) | `make test` (`trk_top_full`) |
+| Record write to update write, same case | 6,985 cycles | 16,384 (the specification's bound) | `make test` (`trk_top_full`) |
+| SRAM of the product build (64 channels, 20 lanes) | 303,104 bits in 43 macros | 327,680 (the plan's budget) | `make synth` |
+| Flip-flops of the product build | 19,286 | 12,000 (the plan's budget), missed | `make synth` |
+| Setup slack at 81.84 MHz, slow corner, layout estimate of the flat run | +0.26 ns (4.68 mm2, 153,494 cells) | 0 | `make synth` |
+| C/A phase lock within 300 ms at 38 dB-Hz from up to 150 Hz and half a chip off, 200 model trials | 199 (99.5%) | at least 95% (the plan's) | `make trk-trials` |
+| C/A bit sync within 3 s at 38 dB-Hz with the right boundary, same trials | 200 (100%) | at least 99% (the plan's) | `make trk-trials` |
+| E1C phase lock within 300 ms from up to 150 Hz and a quarter chip off, 200 model trials | 61 (30.5%), missed | at least 95% (the plan's) | `make trk-trials` |
+| E1C secondary sync within 400 ms with the right phase, same trials | 80 (40.0%), missed | at least 99% (the plan's) | `make trk-trials` |
+| C/A lock held for 10 s at 30 dB-Hz with 100 Hz/s of Doppler rate, 100 model trials | 89 (89.0%), missed | at least 95% (the plan's) | `make trk-trials` |
+
+The trials run the bit-true model with the acquisition trials' signal, noise
+and 2-bit quantization model and the tuned loop profiles described in
+`dv/trk_model/README.rst`. They run outside CI: `make trk-trials` took 22
+minutes with 3 processes on a shared 8-core machine. The misses and their
+causes are in `doc/known_issues.rst`.
+
