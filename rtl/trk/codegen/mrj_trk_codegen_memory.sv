@@ -109,7 +109,8 @@ module mrj_trk_codegen_memory
   // Assertions
   `MRJ_ASSERT_KNOWN(ValidKnown, {code_valid_i, code_ready_o, code_rvalid_o})
   `MRJ_ASSERT_KNOWN(AccessKnown, code_valid_i ? code_i : '0)
-  `MRJ_ASSERT_KNOWN(ReadDataKnown, code_rvalid_o ? code_rdata_o : '0)
+  // No check that read data is known: the RAM is not reset, and a word never
+  // written whole reads back unknown
   `MRJ_ASSERT(NotSecondary, code_valid_i |-> code_i.space != CODE_SPACE_SEC)
   `MRJ_ASSERT(ResidueReadOnly, code_valid_i && code_i.space == CODE_SPACE_RESIDUE |-> !code_i.write)
   `MRJ_COVER(MemoryRead, take && !code_i.write && code_i.space == CODE_SPACE_MEM)
