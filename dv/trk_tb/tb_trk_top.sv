@@ -341,9 +341,16 @@ module tb_trk_top;
   assert property (@(posedge clk_i) released |-> !$isunknown(pready_o) && !$isunknown(irq_o))
   else mismatch(KIND_PROTOCOL, "pready_o or irq_o unknown");
 
+  // The configuration and code RAMs are not reset, so a word that was never
+  // written whole reads back unknown there; the RESP check compares those reads
+  function automatic bit unreset_window(logic [15:0] address);
+    return (address >= 16'h2000 && address < 16'h4000) || address >= 16'h8000;
+  endfunction
+
   ReadDataKnown :
   assert property (@(posedge clk_i) disable iff (!released)
-                   psel_i && penable_i && !pwrite_i && pready_o |-> !$isunknown(prdata_o))
+                   psel_i && penable_i && !pwrite_i && pready_o && !unreset_window(paddr_i)
+                   |-> !$isunknown(prdata_o))
   else mismatch(KIND_PROTOCOL, $sformatf("prdata_o unknown at a read of 0x%04h", paddr_i));
 
   ErrorOnlyWithReady :
