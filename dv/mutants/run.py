@@ -142,6 +142,9 @@ def run_mutant(row, build, python):
         verdict = "killed by the preparation check"
     elif result.returncode != 0:
         verdict = "not run"
+    elif row["file"].startswith("rtl/trk/"):
+        # eqy passed a tracking mutant that a test later showed to differ
+        verdict = "survived"
     elif prove_equivalent(row, copy):
         verdict = "proved equivalent"
     else:
