@@ -341,10 +341,12 @@ module tb_trk_top;
   assert property (@(posedge clk_i) released |-> !$isunknown(pready_o) && !$isunknown(irq_o))
   else mismatch(KIND_PROTOCOL, "pready_o or irq_o unknown");
 
-  // The configuration and code RAMs are not reset, so a word that was never
-  // written whole reads back unknown there; the RESP check compares those reads
+  // The configuration, measurement and code RAMs are not reset, so a word that
+  // was never written whole reads back unknown there; the RESP check compares
+  // those reads
   function automatic bit unreset_window(logic [15:0] address);
-    return (address >= 16'h2000 && address < 16'h4000) || address >= 16'h8000;
+    return (address >= 16'h2000 && address < 16'h4000) ||
+        (address >= 16'h4000 && address < 16'h6000 && address[6:0] >= 7'h20) || address >= 16'h8000;
   endfunction
 
   ReadDataKnown :
