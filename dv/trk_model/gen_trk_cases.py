@@ -5,14 +5,14 @@ import argparse
 import math
 import os
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from mrj_trk_model import cases, program, signal, sources  # noqa: E402
-from mrj_trk_model.engine import REG, Op  # noqa: E402
+from mrj_trk_model.engine import REG, STATUS_BASE, Engine, Op  # noqa: E402
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 FS = 2.046e6
@@ -198,6 +198,231 @@ def write_top_update_offsets(folder):
     return ca_case(folder, tracks, 0, PRODUCT, first + 60 * 20_460, seed=72)[0]
 
 
+def code_address(base, stride, slot, word):
+    return base + stride * slot + 4 * word
+
+
+def write_top_code_rams(folder):
+    """Memory-code and secondary-code words written with full and partial strobes and read back, on
+    noise with no channel running."""
+    fs = program.RATE_HZ[2]
+    rng = np.random.default_rng(80)
+    memcode = [code_address(0x8000, 512, slot, word) for slot in (0, 15) for word in (0, 64, 127)]
+    seccode = [code_address(0xA000, 256, slot, word) for slot in (0, 7) for word in (0, 32, 63)]
+    written = memcode + seccode
+
+    def value():
+        return int(rng.integers(0, 2 ** 32))
+
+    # Full words
+    ops = [Op(0, "W", REG["RATE"], 2)]
+    ops += [Op(100, "W", address, value()) for address in memcode]
+    ops += [Op(200, "W", address, value()) for address in seccode]
+
+    # Partial strobes over known words, then over words never written since reset
+    merged = [(memcode[1], 0x5), (memcode[5], 0x2), (seccode[3], 0xC), (seccode[2], 0x1)]
+    ops += [Op(300, "W", address, value(), strobe) for address, strobe in merged]
+    unknown = [code_address(0x8000, 512, 0, 1), code_address(0xA000, 256, 7, 1)]
+    ops += [Op(400, "W", unknown[0], value(), 0x3), Op(400, "W", unknown[1], value(), 0x8)]
+
+    # Back-to-back reads, alternating the two RAMs
+    order = [address for pair in zip(memcode, seccode) for address in pair] + unknown
+    ops += [Op(500, "R", address) for address in order]
+
+    # Each write read at once
+    for address, strobe in ((memcode[4], 0xF), (seccode[1], 0xF), (memcode[0], 0x9), (seccode[5], 0x6)):
+        ops += [Op(600, "W", address, value(), strobe), Op(600, "R", address)]
+
+    # Unknown bytes completed by a full write
+    ops += [Op(700, "W", unknown[0], value()), Op(700, "R", unknown[0])]
+
+    # Everything again late in the run
+    ops += [Op(5000, "R", address) for address in written + unknown]
+
+    samples = signal.make_samples(int(0.003 * fs), fs, [], seed=81)
+    result, refused = cases.write_case(folder, samples, ops, rate=2, generator=GENERATOR, **PNR)
+    assert not refused, refused
+
+    # Independent byte bookkeeping, None for a byte never written
+    memory = {}
+    for op, _, read in result.responses:
+        if op.kind == "W":
+            stored = memory.setdefault(op.addr, [None] * 4)
+            for byte in range(4):
+                if (op.strobe >> byte) & 1:
+                    stored[byte] = (op.data >> (8 * byte)) & 0xFF
+        elif op.addr != REG["RATE"]:
+            stored = memory[op.addr]
+            known = None if None in stored else sum(value << (8 * byte) for byte, value in enumerate(stored))
+            assert read == known, (hex(op.addr), read, known)
+    return result
+
+
+MEAS_OFFSETS = range(0x20, 0x44, 4)
+EVENT_BITS = {"START_LATE": 0, "BIT_SYNC": 1, "SEC_SYNC": 2, "PHASE_LOCK": 3, "LOSS_OF_LOCK": 4,
+              "RECORD_OVERRUN": 5, "LOOP_OVERRUN": 6, "STOPPED": 7}
+
+
+def meas_word(entry, offset):
+    """Value of one MEAS_* register from a model measurement entry, None where a field is unknown."""
+    fields = {
+        0x20: (entry.valid, entry.loop_state, entry.tic_index, entry.cn0),
+        0x24: (entry.epoch,), 0x28: (entry.chip,), 0x2C: (entry.frac,), 0x30: (entry.carr_cycles,),
+        0x34: (entry.carr_phase,), 0x38: (entry.carr_word,), 0x3C: (entry.code_word,),
+        0x40: (entry.code_word,),
+    }[offset]
+    if any(value is None for value in fields):
+        return None
+    if offset == 0x20:
+        valid, loop_state, tic_index, cn0 = fields
+        return valid | loop_state << 1 | tic_index << 8 | cn0 << 16
+    if offset == 0x3C:
+        return fields[0] & 0xFFFF_FFFF
+    if offset == 0x40:
+        return fields[0] >> 32
+    return fields[0] & 0xFFFF_FFFF
+
+
+def write_top_readback(folder):
+    """Measurements, TIC registers, events and data words read back over APB on three strong channels.
+    Channel 1 loses its signal after it has locked and channel 5 makes a data word every 32 ms (one bit
+    an epoch).
+
+    The model leaves these reads open, so we fill them in from its TIC entries, events and data words,
+    and only where the value is settled: a measurement read lies after the visits of its TIC block and
+    before the next TIC block, and an event or data read at least half a millisecond from the sample
+    of any event, word or refusal that it shows."""
+    fs = program.RATE_HZ[2]
+    size = 2 * 33  # samples a block
+    start = 1000
+    ends = int(0.09 * fs)
+    rng = np.random.default_rng(90)
+
+    # Channel, PRN, Doppler, code phase, errors, bit length
+    specs = [(1, 7, 1234.0, 300.3, 8.0, 0.1, 20), (2, 21, -1500.0, 611.8, -6.0, -0.1, 20),
+             (5, 19, 3050.0, 95.1, 5.0, 0.1, 1)]
+    satellites = {}
+    for channel, prn, doppler, phase, _, _, _ in specs:
+        satellites[channel] = signal.Satellite(
+            chips=sources.ca_chips(prn), code_phase=phase + 1023 * prn, doppler=doppler,
+            bits=rng.integers(0, 2, 400), carrier_phase=rng.random(), cn0=55.0)
+
+    # Channel 1's satellite drops out at sample ends
+    t_end = ends / fs
+    remaining = [replace(sat, code_phase=sat.position(t_end),
+                         carrier_phase=(sat.carrier_phase + sat.doppler * t_end) % 1.0)
+                 for channel, sat in satellites.items() if channel != 1]
+    stream = np.concatenate([signal.make_samples(ends, fs, list(satellites.values()), seed=91),
+                             signal.make_samples(int(0.125 * fs) - ends, fs, remaining, seed=92)])
+
+    setup = program.ca_setup(2, tic_period=31)
+    ops = [op for op in setup if op.addr not in (REG["LOCK_CFG"], REG["LOCK_THRESH"], REG["CN0_THRESH"])]
+    ops += program.lock_ops(0, pl_shift=2, cn0_log2=5, loss_count=8, lock=math.floor(0.6 * 2 ** 15),
+                            loss=math.floor(0.3 * 2 ** 15), cn0_thresh=0)
+    event_mask = 1 << EVENT_BITS["LOSS_OF_LOCK"]
+    ops.append(Op(0, "W", REG["EVENT_MASK"], event_mask))
+    for channel, prn, doppler, phase, freq_error, code_error, bit_len in specs:
+        sat = satellites[channel]
+        cfg = program.ca_config(prn, fs, doppler + freq_error, sat.position(start / fs) + code_error, start,
+                                coh=1, bit_len=bit_len, bit_count=3, bit_margin=2)
+        ops += program.config_ops(2, channel, cfg) + [program.start_op(2, channel)]
+    plan = Engine(**PNR).run(stream, ops)
+
+    expected = {}
+
+    def read(time, addr, value):
+        op = Op(time, "R", addr)
+        expected[id(op)] = value
+        return op
+
+    tics = {count: (first, table) for count, first, table in plan.tics}
+    refusal = tics[1][0] + 1023
+
+    # Event bits, their summary and IRQ_STATUS, None within half a millisecond of a change
+    margin = 1023
+
+    def settled(times, time):
+        return all(abs(when - time) >= margin for when in times)
+
+    def events(channel, time):
+        raised = [(when, name) for number, name, when in plan.events if number == channel]
+        if not settled([when for when, _ in raised], time):
+            return None
+        return sum(1 << EVENT_BITS[name] for when, name in set(raised) if when < time)
+
+    def summary(time):
+        bits = [events(channel, time) for channel in (1, 2, 5)]
+        if None in bits:
+            return None
+        return sum(1 << channel for channel, value in zip((1, 2, 5), bits) if value & event_mask)
+
+    def irq_status(time):
+        causes = [(tics[1][0], 0), (plan.data_words[0].cut_sample, 1), (refusal, 3)]
+        channel = summary(time)
+        if channel is None or not settled([when for when, _ in causes], time):
+            return None
+        return sum(1 << bit for when, bit in causes if when < time) | (channel != 0) << 2
+
+    # Measurements, TIC registers and events, early in one TIC period and late in another
+    for count, early in ((3, True), (5, False), (40, True), (75, False), (105, True), (120, False)):
+        first, table = tics[count]
+        time = first + 2 * size + 8 if early else tics[count + 1][0] - 8
+        ops.append(read(time, REG["TIC_COUNT"], count))
+        ops.append(read(time, REG["TIC_SAMPLE"], first))
+        for channel in (1, 2, 5):
+            ops += [read(time + 1, STATUS_BASE + 128 * channel + offset, meas_word(table[channel], offset))
+                    for offset in MEAS_OFFSETS]
+            ops.append(read(time + 1, STATUS_BASE + 128 * channel + 0x04, events(channel, time + 1)))
+        ops.append(read(time + 1, REG["CH_EVENT_SUM0"], summary(time + 1)))
+        ops.append(read(time + 1, REG["IRQ_STATUS"], irq_status(time + 1)))
+
+    # A channel that never ran has measurement words that were never written, which the simulator
+    # reads as x and the testbench refuses, so we read one above NCH instead
+    ops.append(Op(refusal, "R", STATUS_BASE + 128 * PNR["channels"] + 0x20))
+
+    # Data FIFO: the first word waits for the second, so one pop shows the next word
+    def word_reads(time, word):
+        if word is None:
+            values = (0, 0, 0)
+        else:
+            values = (word.channel | word.tag << 8 | 1 << 31, word.epoch, word.bits)
+        names = ("DATA_INFO", "DATA_EPOCH", "DATA_WORD")
+        return [read(time, REG[name], value) for name, value in zip(names, values)]
+
+    def pop(time):
+        return Op(time, "W", REG["CTRL"], 1)
+
+    words = plan.channel_words(5)
+    assert len(words) == 3 and len(plan.data_words) == 3, plan.data_words
+    ready = [word.cut_sample + 2046 for word in words]
+    ops += word_reads(ready[0], words[0])
+    ops += word_reads(ready[1], words[0]) + [pop(ready[1])]
+    ops += word_reads(ready[1] + 1, words[1]) + [pop(ready[1] + 1)]
+    ops += word_reads(ready[1] + 2, None)
+    ops += word_reads(ready[2], words[2]) + [pop(ready[2])]
+    ops += word_reads(ready[2] + 1, None)
+
+    result, refused = cases.write_case(folder, stream, ops, rate=2, generator=GENERATOR, **PNR)
+    assert [op.addr for op, _ in refused] == [STATUS_BASE + 128 * PNR["channels"] + 0x20], refused
+
+    # Lock, sync and loss where the reads expect them
+    for channel in (1, 2):
+        names = {name for _, name, _ in result.channel_events(channel)}
+        assert {"BIT_SYNC", "PHASE_LOCK"} <= names, (channel, names)
+    loss = [time for channel, name, time in result.events if name == "LOSS_OF_LOCK"]
+    assert [channel for channel, name, _ in result.events if name == "LOSS_OF_LOCK"] == [1]
+    locked = [time for channel, name, time in result.events if channel == 1 and name == "PHASE_LOCK"]
+    assert locked[-1] < ends < loss[0], (locked, loss)
+    assert [word.line() for word in result.data_words] == [word.line() for word in words]
+
+    # Fill in the settled reads and write expected.txt again
+    result.responses = [(op, code, expected.get(id(op), value)) for op, code, value in result.responses]
+    with open(os.path.join(folder, "expected.txt"), "w") as handle:
+        handle.write(f"// generated by {GENERATOR}\n")
+        handle.writelines(line + "\n" for line in cases.expected_lines(None, result))
+    return result
+
+
 WRITERS = {
     "trk_ca_short": write_ca_short,
     "trk_top_ca_lock": write_top_ca_lock,
@@ -209,6 +434,8 @@ WRITERS = {
     "trk_top_few_3": lambda folder: write_top_few(folder, 3, 2),
     "trk_top_formal": lambda folder: write_top_few(folder, 3, 2, FORMAL),
     "trk_top_update_offsets": write_top_update_offsets,
+    "trk_top_code_rams": write_top_code_rams,
+    "trk_top_readback": write_top_readback,
 }
 
 # Long cases are written into the test's build folder when the test runs, to keep megabytes of

@@ -668,7 +668,8 @@ def test_case_folder_regenerates(tmp_path):
 
 
 @pytest.mark.parametrize("name", ["trk_top_several", "trk_top_full", "trk_top_few_1", "trk_top_few_2",
-                                  "trk_top_few_3", "trk_top_formal"])
+                                  "trk_top_few_3", "trk_top_formal",
+                                  "trk_top_code_rams", "trk_top_readback"])
 def test_top_case_folders_regenerate(tmp_path, name):
     import gen_trk_cases
     folder = tmp_path / name
