@@ -207,6 +207,23 @@ Not built yet
        running channel, reset in mid-run, data FIFO pops and overflow, the
        interrupt, APB accesses racing visits and random traffic are not
        tested at the top level yet.
+   * - The mutant shares of the tracking corr and sync units in CI
+     - Their rows were run once and are not in ``active_units.txt`` yet,
+       because four survived their tests: M47 (the lane pointer after a
+       visit's flush, which the next visit's first word overwrites), M48 (a
+       flag read only by an assertion), M50 (a clear of sync's data-word flag
+       that the next record's update step overwrites) and M52 (the interval
+       position at a multi-epoch coherent interval, which no top-level case
+       runs). The first three look equivalent in the engine but not in their
+       module alone, and one waiver is left. The input, sequencer, code
+       generator, loops and ctrl shares (21 rows, 20 killed and M40 waived)
+       run in CI.
+   * - The runner's equivalence step reported M43 as proved
+     - M43 makes memory-code reads return zero, which is not equivalent,
+       yet eqy's simple strategy on the formal build passed it. The new test
+       ``trk_top_code_rams`` kills it. The runner no longer runs eqy for
+       tracking rows. The acquisition row M31 was checked by reading as well:
+       it only changes a reduction of unused bits.
    * - Formal proofs of the tracking engine
      - None written yet.
    * - Layout of the tracking builds

@@ -105,7 +105,8 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | Synthesized product netlist: `top_gps_detect` (three GPS C/A jobs) | 3 of 3 results equal to the model | equal | `make gates` |
 | Line and branch coverage of `rtl/`, and the cover points | acquisition units 99.8% lines (2,431 of 2,435), 99.3% branches (947 of 954); with the tracking units 99.7% and 99.1%; 39 of 39 cover points hit | 90%, every cover point | `make coverage` |
 | Formal proofs on the 8-branch build, including the job and abort bounds assembled from unit proofs (see `formal/README.rst`, "Proof chain") | 38 of 38 tasks proved or covered, in under 2 minutes on 8 processors; the prefill bound of Weil and memory codes is checked in simulation only | all | `make formal` |
-| Mutants | 29 of 30 killed, 1 proved equivalent by eqy (M31, a change to a reduction that only collects unused bits), none waived | at most 2 waived | `make mutants` |
+| Mutants of the acquisition engine | 29 of 30 killed, 1 proved equivalent by eqy (M31, a change to a reduction that only collects unused bits), none waived | at most 2 waived | `make mutants` |
+| Mutants of the tracking engine (30 rows) | input, sequencer, code generator, loops and ctrl shares in CI: 20 of 21 killed, 1 waived (M40, reason in its row); corr and sync shares (9 rows) run once, 5 killed and 4 not (listed in `doc/known_issues.rst`), so they are not in CI yet | at most 2 waived | `make mutants`, and `dv/mutants/run.py --units` for a share |
 
 The detection trials use a complex baseband model: a GPS C/A signal with
 code Doppler, complex white Gaussian noise over the sampling bandwidth (equal
@@ -168,7 +169,9 @@ epoch processing with bit sync, data words and coherent intervals, the loops
 (FLL-aided PLL, carrier-aided DLL, lock and C/N0 detectors) and the APB
 control unit. The top-level testbench `dv/trk_tb/tb_trk_top.sv` replays cases
 of the bit-true model `dv/trk_model` and compares every record, interval,
-loop update, data word, measurement and register response with it. Weil and
+loop update, data word, measurement and register response with it, including
+measurements, events, TIC registers, data words and the code RAM windows read
+back over APB. Weil and
 memory-code windows, secondary-code synchronization, BOC bump-jump and the
 channel-control and error cases are not built or not tested yet, as
 `doc/known_issues.rst` lists.
