@@ -122,6 +122,20 @@ def write_top_ca_lock(folder):
     return result
 
 
+def write_top_ca_coherent(folder):
+    """The lock case with 10-epoch coherent intervals once bit sync is found, 0.3 s."""
+    fs = program.RATE_HZ[2]
+    setup = program.ca_setup(2, tic_period=31 * 50)
+    setup = [op for op in setup if op.addr not in (REG["LOCK_CFG"], REG["LOCK_THRESH"], REG["CN0_THRESH"])]
+    setup += program.lock_ops(0, pl_shift=3, cn0_log2=5, loss_count=50, lock=math.floor(0.8 * 2 ** 15),
+                              loss=math.floor(0.3 * 2 ** 15), cn0_thresh=0)
+    track = Track(3, 7, 1234.0, 300.3, 150.0, 0.5, 1000, dict(bit_count=3, bit_margin=2, coh=10))
+    result, _ = ca_case(folder, [track], 2, PNR, int(0.3 * fs), seed=41, cn0=None, setup=setup, bits_seed=5)
+    assert "BIT_SYNC" in [name for _, name, _ in result.channel_events(3)]
+    assert any(interval.epochs == 10 for interval in result.intervals)
+    return result
+
+
 def write_top_several(folder):
     """Five channels on different satellites at 4.092 Msps."""
     fs = program.RATE_HZ[1]
@@ -426,6 +440,7 @@ def write_top_readback(folder):
 WRITERS = {
     "trk_ca_short": write_ca_short,
     "trk_top_ca_lock": write_top_ca_lock,
+    "trk_top_ca_coherent": write_top_ca_coherent,
     "trk_top_several": write_top_several,
     "trk_top_full": write_top_full,
     "trk_top_doppler": write_top_doppler,
@@ -440,7 +455,7 @@ WRITERS = {
 
 # Long cases are written into the test's build folder when the test runs, to keep megabytes of
 # samples out of the repository
-RUN_TIME = {"trk_top_ca_lock", "trk_top_doppler", "trk_top_update_offsets"}
+RUN_TIME = {"trk_top_ca_lock", "trk_top_ca_coherent", "trk_top_doppler", "trk_top_update_offsets"}
 
 
 def main():
