@@ -207,17 +207,15 @@ Not built yet
        running channel, reset in mid-run, data FIFO pops and overflow, the
        interrupt, APB accesses racing visits and random traffic are not
        tested at the top level yet.
-   * - The mutant shares of the tracking corr and sync units in CI
-     - Their rows were run once and are not in ``active_units.txt`` yet,
-       because four survived their tests: M47 (the lane pointer after a
-       visit's flush, which the next visit's first word overwrites), M48 (a
-       flag read only by an assertion), M50 (a clear of sync's data-word flag
-       that the next record's update step overwrites) and M52 (the interval
-       position at a multi-epoch coherent interval, which no top-level case
-       runs). The first three look equivalent in the engine but not in their
-       module alone, and one waiver is left. The input, sequencer, code
-       generator, loops and ctrl shares (21 rows, 20 killed and M40 waived)
-       run in CI.
+   * - The mutant share of the tracking corr unit in CI
+     - Its rows were run once and are not in ``active_units.txt`` yet,
+       because two survived their tests: M47 (the lane pointer after a
+       visit's flush, which the next visit's first word overwrites) and M48
+       (a flag read only by an assertion). Both look equivalent in the
+       engine but not in their module alone, and both waivers of the table
+       are taken (M40 and M50). The other tracking shares (25 rows, 23
+       killed, 2 waived) run in CI. M52 survived until
+       ``trk_top_ca_coherent`` ran 10-epoch coherent intervals at the top.
    * - The runner's equivalence step reported M43 as proved
      - M43 makes memory-code reads return zero, which is not equivalent,
        yet eqy's simple strategy on the formal build passed it. The new test

@@ -106,7 +106,7 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | Line and branch coverage of `rtl/`, and the cover points | acquisition units 99.8% lines (2,431 of 2,435), 99.3% branches (947 of 954); with the tracking units 99.7% and 99.1%; 39 of 39 cover points hit | 90%, every cover point | `make coverage` |
 | Formal proofs on the 8-branch build, including the job and abort bounds assembled from unit proofs (see `formal/README.rst`, "Proof chain") | 38 of 38 tasks proved or covered, in under 2 minutes on 8 processors; the prefill bound of Weil and memory codes is checked in simulation only | all | `make formal` |
 | Mutants of the acquisition engine | 29 of 30 killed, 1 proved equivalent by eqy (M31, a change to a reduction that only collects unused bits), none waived | at most 2 waived | `make mutants` |
-| Mutants of the tracking engine (30 rows) | input, sequencer, code generator, loops and ctrl shares in CI: 20 of 21 killed, 1 waived (M40, reason in its row); corr and sync shares (9 rows) run once, 5 killed and 4 not (listed in `doc/known_issues.rst`), so they are not in CI yet | at most 2 waived | `make mutants`, and `dv/mutants/run.py --units` for a share |
+| Mutants of the tracking engine (30 rows) | input, sequencer, code generator, sync, loops and ctrl shares in CI: 23 of 25 killed, 2 waived (M40 and M50, reasons in their rows); the corr share (5 rows) run once, 3 killed and 2 not (listed in `doc/known_issues.rst`), so it is not in CI yet | at most 2 waived | `make mutants`, and `dv/mutants/run.py --units` for a share |
 
 The detection trials use a complex baseband model: a GPS C/A signal with
 code Doppler, complex white Gaussian noise over the sampling bandwidth (equal
