@@ -192,7 +192,8 @@ module mrj_trk_corr
                     : chan_start_i.channel;
   assign entry_wdata = access_i.write ? back_entry_q : start_entry;
 
-  mrj_trk_corr_ram #(
+  mrj_trk_ram_wide #(
+      .Words(NumChannels),
       .Width($bits(chan_entry_t))
   ) u_entry_ram (
       .clk_i  (clk_i),
@@ -212,7 +213,8 @@ module mrj_trk_corr
   assign pend_req  = access_i.fetch || update_write;
   assign pend_addr = access_i.fetch ? access_i.fetch_channel : update_i.channel;
 
-  mrj_trk_corr_ram #(
+  mrj_trk_ram_wide #(
+      .Words(NumChannels),
       .Width($bits(pend_entry_t))
   ) u_pend_ram (
       .clk_i  (clk_i),
@@ -430,7 +432,8 @@ module mrj_trk_corr
   assign sums_write = sums_valid && back_tag_q == run_tag_q[back_channel_q];
   assign sums_addr  = sums_read_q ? slot_q[active_slot_q].channel : back_channel_q;
 
-  mrj_trk_corr_ram #(
+  mrj_trk_ram_wide #(
+      .Words(NumChannels),
       .Width($bits(trk_sums_t))
   ) u_sums_ram (
       .clk_i  (clk_i),

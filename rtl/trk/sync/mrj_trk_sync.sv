@@ -127,7 +127,7 @@ module mrj_trk_sync
   assign record_overrun = record_take && pending_q[record_i.channel];
   assign record_accept = record_take && !pending_q[record_i.channel];
 
-  mrj_trk_sync_ram #(
+  mrj_trk_ram_wide #(
       .Words(NumChannels),
       .Width(RecordW)
   ) u_record_ram (
@@ -212,7 +212,7 @@ module mrj_trk_sync
     end
   end
 
-  mrj_trk_sync_ram #(
+  mrj_trk_ram_wide #(
       .Words(NumChannels),
       .Width(StateW)
   ) u_state_ram (

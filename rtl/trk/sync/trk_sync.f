@@ -1,5 +1,4 @@
 +incdir+rtl/common
-rtl/trk/sync/mrj_trk_sync_ram.sv
 rtl/trk/sync/mrj_trk_sync_mod.sv
 rtl/trk/sync/mrj_trk_sync_queue.sv
 rtl/trk/sync/mrj_trk_sync_seccode.sv

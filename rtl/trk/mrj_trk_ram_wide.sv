@@ -1,8 +1,9 @@
-// Channel RAM of sync, one word a channel, built from 64-bit single-port banks
+// Channel RAM of one word a channel, built from 64-bit single-port banks that fit
+// the 64-word macro of the PDK
 
 `include "mrj_assert.svh"
 
-module mrj_trk_sync_ram #(
+module mrj_trk_ram_wide #(
     parameter  int unsigned Words = 64,
     parameter  int unsigned Width = 128,
     localparam int unsigned AddrW = (Words > 1) ? $clog2(Words) : 1
