@@ -141,12 +141,6 @@ module mrj_trk_loops_close
   OneLockEvent :
   assert final ($isunknown(state_i) || !(events_o.phase_lock && events_o.loss_of_lock))
   else $error("%m: OneLockEvent failed");
-
-  CodeWordClamped :
-  assert final ($isunknown(
-      {word_i, clamp_low_i, clamp_high_i}
-  ) || (CodeWordW'(clamp_low_i) <= code_word_o && code_word_o <= CodeWordW'(clamp_high_i)))
-  else $error("%m: CodeWordClamped failed");
 `endif
 
 endmodule

@@ -535,6 +535,8 @@ module mrj_trk_loops_core
                               && $stable(cfg_i) && $stable(profiles_i) && $stable(lock_cfg_i))
   `MRJ_ASSERT(CoreCordicIdleAtEnd, core_q == CORE_END |-> !cordic_busy)
   `MRJ_ASSERT(CoreDividerIdleAtEnd, core_q == CORE_END |-> !div_busy)
+  `MRJ_ASSERT(CodeWordClamped, core_q == CORE_END |-> CodeWordW'(clamp_low_q) <= code_word
+                               && code_word <= CodeWordW'(clamp_high_q))
   `MRJ_ASSERT_KNOWN(CoreDoneKnown, done_o)
 
 endmodule
