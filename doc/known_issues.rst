@@ -276,11 +276,6 @@ Open weaknesses
      - They are allowed once no channel is active, but an interval of a
        stopped channel can still be in the loops, whose core then sees its
        inputs change during an update (assertion ``CoreInputsHeld``).
-   * - The loops' ``CodeWordClamped`` check is not qualified by a valid
-       update
-     - From a random start state its inputs can hold a low clamp above the
-       high one while no update runs, and the check fails at time 0. No
-       committed test starts the loops from a random state.
    * - Sync positions after the epoch count wraps
      - Positions follow epoch differences, so after the 2^32 wrap (49.7 days
        at 1 ms) they can differ from the specified position when the bit or
