@@ -1008,6 +1008,8 @@ module mrj_trk_ctrl
   `MRJ_ASSERT(AccessHeld, access && !pready_o |=> access && $stable({pwrite_i, paddr_i}))
   `MRJ_ASSERT(AccessBounded, access && !pready_o |-> ##[1:ApbWaitMax] pready_o)
   `MRJ_ASSERT(ReadyOnlyInAccess, pready_o |-> access)
+  // The data FIFO loads its head in the cycle after a pop, which is a setup phase at most
+  `MRJ_ASSERT(SetupAfterDone, pready_o |=> !penable_i)
   `MRJ_ASSERT(ErrorOnlyWithReady, pslverr_o |-> pready_o)
   `MRJ_ASSERT(StartOnlyWhenStopped, start_valid_o |-> state_i[start_o.channel] == CH_STOPPED)
   `MRJ_ASSERT(StartChannelInRange, start_valid_o |-> 32'(start_o.channel) < NumChannels)
