@@ -15,32 +15,35 @@ module mrj_trk_ctrl_slots
     output logic            [ResidueTables-1:0] table_used_o
 );
 
-  // Slot settings of every channel, copied at its start. The configuration
-  // cannot change while the channel is active, so the copy stays right.
-  logic [NumChannels-1:0][MemSlotW-1:0] mem_slot_q;
-  logic [NumChannels-1:0][SecSlotW-1:0] sec_slot_q;
-  logic [NumChannels-1:0] uses_mem_q;
-  logic [NumChannels-1:0] uses_sec_q;
-  logic [NumChannels-1:0] uses_weil_q;
-  logic [NumChannels-1:0] weil_table_q;
+  // Shared code resources of every channel, copied at its start. The
+  // configuration cannot change while the channel is active, so the copy stays
+  // right. A memory code is kept as {1, slot}, a Weil code with bit 1 set and
+  // the table in bit 0, an LFSR code as zero, and a secondary code as {1, slot}.
+  localparam int unsigned CodeW = MemSlotW + 1;
+  localparam int unsigned SecW = SecSlotW + 1;
+  localparam int unsigned WeilBit = 1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      uses_mem_q  <= '0;
-      uses_sec_q  <= '0;
-      uses_weil_q <= '0;
-    end else if (commit_i) begin
-      uses_mem_q[start_i.channel]  <= start_i.cfg.code_src == TRK_CODE_MEMORY;
-      uses_sec_q[start_i.channel]  <= start_i.cfg.sec_len != '0;
-      uses_weil_q[start_i.channel] <= start_i.cfg.code_src == TRK_CODE_WEIL;
+  logic [NumChannels-1:0][CodeW-1:0] code_q;
+  logic [NumChannels-1:0][SecW-1:0] sec_q;
+  logic [CodeW-1:0] code_d;
+
+  always_comb begin
+    code_d = '0;
+    if (start_i.cfg.code_src == TRK_CODE_MEMORY) begin
+      code_d = {1'b1, start_i.cfg.mem_slot};
+    end else if (start_i.cfg.code_src == TRK_CODE_WEIL) begin
+      code_d[WeilBit] = 1'b1;
+      code_d[0] = start_i.cfg.weil_table;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (commit_i) begin
-      mem_slot_q[start_i.channel]   <= start_i.cfg.mem_slot;
-      sec_slot_q[start_i.channel]   <= start_i.cfg.sec_slot;
-      weil_table_q[start_i.channel] <= start_i.cfg.weil_table;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_q <= '0;
+      sec_q  <= '0;
+    end else if (commit_i) begin
+      code_q[start_i.channel] <= code_d;
+      sec_q[start_i.channel]  <= {start_i.cfg.sec_len != '0, start_i.cfg.sec_slot};
     end
   end
 
@@ -55,14 +58,14 @@ module mrj_trk_ctrl_slots
       sec_used_o   <= '0;
       table_used_o <= '0;
       for (int channel = 0; channel < NumChannels; channel++) begin
-        if (active_i[channel] && uses_mem_q[channel]) begin
-          mem_used_o[mem_slot_q[channel]] <= 1'b1;
+        if (active_i[channel] && code_q[channel][MemSlotW]) begin
+          mem_used_o[code_q[channel][MemSlotW-1:0]] <= 1'b1;
         end
-        if (active_i[channel] && uses_sec_q[channel]) begin
-          sec_used_o[sec_slot_q[channel]] <= 1'b1;
+        if (active_i[channel] && !code_q[channel][MemSlotW] && code_q[channel][WeilBit]) begin
+          table_used_o[code_q[channel][0]] <= 1'b1;
         end
-        if (active_i[channel] && uses_weil_q[channel]) begin
-          table_used_o[weil_table_q[channel]] <= 1'b1;
+        if (active_i[channel] && sec_q[channel][SecSlotW]) begin
+          sec_used_o[sec_q[channel][SecSlotW-1:0]] <= 1'b1;
         end
       end
     end

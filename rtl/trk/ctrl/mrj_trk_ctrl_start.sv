@@ -222,18 +222,12 @@ module mrj_trk_ctrl_start
     end
   end
 
-  // Configuration access answers
-  logic cfg_low_q;
-  logic [ApbDataW-1:0] cfg_defined_q;
+  // Configuration access answers, the request held until we answer
   logic [ApbDataW-1:0] cfg_data_q;
 
   always_ff @(posedge clk_i) begin
-    if (cfg_issue) begin
-      cfg_low_q     <= low_word;
-      cfg_defined_q <= DefinedBits[cfg_word_i];
-    end
     if (state_q == ST_CFG_CAPTURE) begin
-      cfg_data_q <= (cfg_low_q ? low_rdata : high_rdata) & cfg_defined_q;
+      cfg_data_q <= (low_word ? low_rdata : high_rdata) & DefinedBits[cfg_word_i];
     end
   end
 
@@ -413,6 +407,8 @@ module mrj_trk_ctrl_start
       StartHeld,
       state_q inside {ST_READ, ST_CHECK, ST_LIMIT, ST_DECIDE, ST_OFFER} |-> start_req_i && $stable
       (start_channel_i))
+  `MRJ_ASSERT(CfgHeld, state_q inside {ST_CFG_CAPTURE, ST_CFG_ANSWER} |-> cfg_req_i && $stable
+                       ({cfg_channel_i, cfg_word_i, cfg_write_i}))
   `MRJ_ASSERT(CaptureAfterRead, capture_q |-> $past(state_q == ST_READ))
   `MRJ_ASSERT(LastCaptureBeforeCheck, last_capture |-> state_q == ST_CHECK)
   `MRJ_ASSERT_STABLE(CodegenStable, codegen_valid_o, codegen_ready_i, chan_start_o)
