@@ -331,6 +331,73 @@ def test_quick_restart_marks_the_old_run():
     assert {r.tag for r in result.records if r.cut_sample <= old.end} == {1}
 
 
+def test_restart_marks_only_the_work_in_flight():
+    cfg = program.ca_config(1, FS, 0.0, 10.0, 66 * 5)
+    again = cfg.copy()
+    again.start_sample = 66 * 100
+    samples = np.random.default_rng(1).integers(0, 16, 66 * 150).astype(np.uint8)
+    ops = program.ca_setup(2) + program.config_ops(1, 2, cfg) + [program.start_op(2, 2), program.stop_op(66 * 67 + 5, 2)]
+    ops += program.config_ops(66 * 70, 2, again) + [program.start_op(66 * 70, 2)]
+    result = Engine(channels=4).run(samples, ops)
+    in_flight = math.ceil(engine.IN_FLIGHT_CYCLES / 40)
+    for item in result.intervals + result.updates:
+        late = item.tag == 1 and item.cut_sample + in_flight > 66 * 70
+        assert (id(item) in result.uncertain) == late
+    assert any(id(item) in result.uncertain for item in result.updates)
+    assert not any(id(record) in result.uncertain for record in result.records)
+
+
+def test_seek_surely_late():
+    cfg = program.ca_config(1, FS, 0.0, 1000.5, 66 * 10 + 60)
+    samples = np.zeros(66 * 20, dtype=np.uint8)
+    ops = program.ca_setup(2) + program.config_ops(1, 0, cfg) + [program.start_op(66 * 10 + 50, 0)]
+    result = Engine(channels=4).run(samples, ops)
+    assert result.channel_events(0) == [(0, "START_LATE", 66 * 11 - 1)] and not result.runs
+
+    # A start chip that the seek can reach is left open
+    cfg.start_chip = 3
+    ops = program.ca_setup(2) + program.config_ops(1, 0, cfg) + [program.start_op(66 * 10 + 50, 0)]
+    with pytest.raises(ModelAmbiguity):
+        Engine(channels=4).run(samples, ops)
+
+
+def test_reset_keeps_the_rams():
+    model = Engine(channels=4)
+    cfg = program.ca_config(1, FS, 0.0, 10.0, 700)
+    ops = program.ca_setup(2) + program.config_ops(1, 0, cfg) + [program.start_op(2, 0),
+                                                                   Op(3, "W", 0x8000 + 4, 0xABCD)]
+    model.run(np.zeros(66 * 30, dtype=np.uint8), ops)
+    model.reset()
+    result = model.run(np.zeros(66 * 3, dtype=np.uint8),
+                       [Op(1, "R", 0x2000 + 0x34), Op(1, "R", 0x8004), Op(1, "R", REG["RATE"]),
+                        Op(1, "R", REG["CH_ACTIVE0"]), Op(1, "R", program.PROFILE_BASE + 4)])
+    assert [value for _, _, value in result.responses] == [cfg.carr_word, 0xABCD, 0, 0, 0]
+
+
+def test_data_fifo_overflow_and_pops():
+    cfg = program.ca_config(1, FS, 0.0, 10.0, 200, bit_len=1, code_len=128, code_word_int=0,
+                            code_word_frac=int(1.2 * 2 ** 32) & 0xFFFF_FFFF, start_chip=0)
+    cfg.code_word_int = int(1.2 * 2 ** 32) >> 32
+    samples = np.random.default_rng(3).integers(0, 16, 66 * 900).astype(np.uint8)
+    ops = program.ca_setup(2) + [program.config_ops(1, c, cfg) for c in range(4)][0]
+    for channel in range(4):
+        ops += program.config_ops(1, channel, cfg) + [program.start_op(2, channel)]
+    ops += [program.stop_op(66 * 800, channel) for channel in range(4)]
+    end = 66 * 880
+    ops += [Op(end, "R", REG["DATA_OVERFLOW"]), Op(end, "R", REG["DATA_INFO"])]
+    ops += [Op(end + 1 + i, "W", REG["CTRL"], 1) for i in range(33)]
+    ops += [Op(end + 40, "R", REG["ERR_CODE"]), Op(end + 40, "R", REG["DATA_INFO"])]
+    result = Engine(channels=4).run(samples, ops)
+    words = result.data_words
+    assert len(words) > 32
+    reads = [(op.addr, code, value) for op, code, value in result.responses if op.time >= end]
+    assert reads[0][2] == len(words) - 32
+    assert reads[1][2] == words[0].channel | words[0].tag << 8 | 1 << 31
+    codes = [code for addr, code, _ in reads if addr == REG["CTRL"]]
+    assert codes == [0] * 32 + [engine.ERR_DATA_EMPTY]
+    assert reads[-2][2] == engine.ERR_DATA_EMPTY and reads[-1][2] == 0
+
+
 def test_stop_ends_records():
     cfg = program.ca_config(1, FS, 0.0, 10.0, 66 * 5)
     samples = np.random.default_rng(1).integers(0, 16, 66 * 400).astype(np.uint8)
@@ -669,7 +736,9 @@ def test_case_folder_regenerates(tmp_path):
 
 @pytest.mark.parametrize("name", ["trk_top_several", "trk_top_full", "trk_top_few_1", "trk_top_few_2",
                                   "trk_top_few_3", "trk_top_formal",
-                                  "trk_top_code_rams", "trk_top_readback"])
+                                  "trk_top_code_rams", "trk_top_readback", "trk_top_control", "trk_top_tic",
+                                  "trk_top_reset", "trk_top_race", "trk_top_fifo", "trk_top_overrun",
+                                  "trk_top_overload", "trk_top_traffic_1", "trk_top_traffic_2"])
 def test_top_case_folders_regenerate(tmp_path, name):
     import gen_trk_cases
     folder = tmp_path / name

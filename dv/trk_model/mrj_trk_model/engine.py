@@ -18,6 +18,8 @@ SECCODE_SLOTS = 8
 SECCODE_WORDS = 64
 SEEK_OVERHEAD = 64
 IN_FLIGHT_CYCLES = 20000
+SEEK_GAP_SLACK = 8
+DATA_FIFO_DEPTH = 32
 
 STATUS_OFFSETS = {0x00, 0x04, 0x08, 0x0C, 0x10} | set(range(0x20, 0x44, 4))
 
@@ -92,6 +94,8 @@ class Run:
         self.chips = None
         self.secondary = None
         self.close_restart = False
+        self.restart_time = None
+        self.start_time = None
 
 
 class Measurement:
@@ -127,6 +131,7 @@ class Result:
         self.tics = []
         self.runs = []
         self.blocks = 0
+        self.uncertain = set()
 
     def channel_records(self, channel):
         return [r for r in self.records if r.channel == channel]
@@ -155,6 +160,12 @@ class Engine:
         self.seek_free = 0
         self.tic_count = 0
         self.block_count = 0
+
+    def reset(self):
+        """Reset: control state returns to its reset values, the RAM windows keep their words."""
+        kept = (self.config_words, self.memcode, self.seccode)
+        self.__init__(self.channels, self.lanes)
+        self.config_words, self.memcode, self.seccode = kept
 
     # Register accesses
 
@@ -325,6 +336,7 @@ class Engine:
             return self._refuse(ERR_CONFIG)
         self.tags[channel] = (self.tags[channel] + 1) % 4
         run = Run(channel, self.tags[channel], cfg)
+        run.rate = self._rate()
         run.profiles = [list(profile) for profile in self.profiles]
         run.lock_cfg = self.lock_config()
         run.chips = sources.channel_chips(cfg, self.memcode, [t["prime"] for t in self.tables])
@@ -336,8 +348,10 @@ class Engine:
         if previous is not None and previous.stop_boundary is not None:
             limit = previous.stop_boundary + math.ceil(IN_FLIGHT_CYCLES / CYCLES_PER_SAMPLE[self._rate()])
             previous.close_restart = op.time < limit
+            previous.restart_time = op.time
         self.runs[channel] = run
         self.state[channel] = ARMED
+        run.start_time = op.time
         cycles = cfg.code_len + SEEK_OVERHEAD if cfg.source == 0 else SEEK_OVERHEAD
         self.seek_free = max(self.seek_free, op.time) + math.ceil(cycles / CYCLES_PER_SAMPLE[self._rate()])
         run.seek_done = self.seek_free
@@ -432,7 +446,67 @@ class Engine:
         result.runs = runs
         result.blocks = len(block_starts)
         self._process_runs(samples, runs, block_starts, tic_blocks, result)
+        self._data_fifo(result)
         return result
+
+    def _data_fifo(self, result):
+        """Pops, data reads and the overflow count, replayed against the words' push times.
+
+        A word is pushed at the earliest at its cut sample and at the latest one bound on an item's
+        time in flight later. Reads of the FIFO while a push may be under way, or after a word that
+        a stale tag may drop, are left open, and a pop whose outcome such a word decides raises
+        ModelAmbiguity.
+        """
+        in_flight = {(run.channel, run.tag): math.ceil(IN_FLIGHT_CYCLES / CYCLES_PER_SAMPLE[run.rate])
+                     for run in result.runs}
+        words = result.data_words
+        fifo = []
+        pushed = 0
+        dropped = 0
+        unsure = False
+        err_code = 0
+        fifo_regs = (REG["DATA_INFO"], REG["DATA_EPOCH"], REG["DATA_WORD"], REG["DATA_OVERFLOW"])
+        responses = []
+        for op, code, value in result.responses:
+            addr = op.addr & 0xFFFC
+
+            # Words surely pushed before this access, in push order
+            while pushed < len(words) and words[pushed].cut_sample + \
+                    in_flight[(words[pushed].channel, words[pushed].tag)] < op.time:
+                if words[pushed].uncertain:
+                    unsure = True
+                elif len(fifo) < DATA_FIFO_DEPTH:
+                    fifo.append(words[pushed])
+                else:
+                    dropped += 1
+                pushed += 1
+            open_push = unsure or (pushed < len(words) and words[pushed].cut_sample < op.time)
+
+            if op.kind == "W" and addr == REG["CTRL"] and code == ERR_NONE:
+                if open_push and len(fifo) in (0, DATA_FIFO_DEPTH):
+                    raise ModelAmbiguity(f"pop at {op.time} meets a data word that may be pushed")
+                if fifo:
+                    fifo.pop(0)
+                else:
+                    code = self._refuse(ERR_DATA_EMPTY)
+            elif op.kind == "R" and addr in fifo_regs:
+                if open_push and (addr == REG["DATA_OVERFLOW"] or not fifo):
+                    value = None
+                elif addr == REG["DATA_OVERFLOW"]:
+                    value = min(dropped, 0xFFFF)
+                elif not fifo:
+                    value = 0
+                else:
+                    word = fifo[0]
+                    value = {REG["DATA_INFO"]: word.channel | word.tag << 8 | 1 << 31,
+                             REG["DATA_EPOCH"]: word.epoch, REG["DATA_WORD"]: word.bits}[addr]
+            elif op.kind == "R" and addr == REG["ERR_CODE"]:
+                value = err_code
+            if code != ERR_NONE:
+                err_code = code
+            responses.append((op, code, value))
+        result.responses = responses
+        self.err_code = err_code
 
     def _boundary(self, first, size, runs):
         """Starts and stops seen at the boundary of the block whose first sample is first."""
@@ -452,10 +526,25 @@ class Engine:
                     run.start = first + distance
                     runs.append(run)
                 elif distance < size and boundary < run.seek_done and distance < (1 << 31):
-                    raise ModelAmbiguity(f"channel {channel}: seek may not be done at the boundary {boundary}")
+                    if not self._seek_surely_late(run, boundary):
+                        raise ModelAmbiguity(f"channel {channel}: seek may not be done at the boundary {boundary}")
+                    self.state[channel] = STOPPED
+                    self.pending_events.append((channel, "START_LATE", boundary))
                 elif distance >= (1 << 31) or distance < size:
                     self.state[channel] = STOPPED
                     self.pending_events.append((channel, "START_LATE", boundary))
+
+    def _seek_surely_late(self, run, boundary):
+        """True when an LFSR seek cannot reach the start chip by the boundary.
+
+        The seek steps one chip a clock from chip 0, so it needs at least START_CHIP cycles. We
+        allow each strobe gap up to SEEK_GAP_SLACK cycles more than R, which covers the
+        testbench's late strobes.
+        """
+        if run.cfg.source != 0:
+            return False
+        gap = CYCLES_PER_SAMPLE[self._rate()] + SEEK_GAP_SLACK
+        return (boundary - run.start_time + 1) * gap < run.cfg.start_chip
 
     # Channel datapath
 
@@ -464,6 +553,7 @@ class Engine:
         tic_samples = tic_blocks
         measured = {}
         outputs = []
+        self.uncertain_items = result.uncertain
         for run in runs:
             items = self._run_channel(run, i_all, q_all, tic_samples, measured)
             outputs.extend(items)
@@ -510,6 +600,7 @@ class Engine:
         sequence = 0
         start = run.start
         tic_index = bisect.bisect_left([first for _, first in tic_samples], start)
+        in_flight_samples = math.ceil(IN_FLIGHT_CYCLES / CYCLES_PER_SAMPLE[run.rate])
 
         first = start
         while True:
@@ -542,8 +633,11 @@ class Engine:
                 intervals, words, events = channel_sync.take(record)
                 for name in events:
                     self.pending_events.append((channel, name, cut))
+
+                # Work of a run that restarts while it is in flight may be dropped by its stale tag
+                in_flight = run.restart_time is not None and cut + in_flight_samples > run.restart_time
                 for word in words:
-                    word.uncertain = run.close_restart
+                    word.uncertain = in_flight
                     items.append((cut, channel, sequence, "data_words", word))
                     sequence += 1
                 for interval in intervals:
@@ -555,6 +649,8 @@ class Engine:
                     items.append((cut, channel, sequence, "updates", update))
                     sequence += 1
                     pending[update.target] = update
+                    if in_flight:
+                        self.uncertain_items.update((id(interval), id(update)))
 
             # Cut: words and step of the update whose target is the new epoch
             step = 0
