@@ -11,6 +11,7 @@ module tb_trk_top;
   localparam int unsigned OffsetsRequired = VisitLead + VisitClocks + WriteBackDelay;
   localparam logic [ApbAddrW-1:0] ChannelCommand = 16'h000C;
   localparam logic [ApbAddrW-1:0] IrqStatus = 16'h0014;
+  localparam logic [ApbAddrW-1:0] IrqEnable = 16'h0018;
   localparam logic [ApbAddrW-1:0] ErrCode = 16'h001C;
   localparam logic [ApbAddrW-1:0] RateRegister = 16'h0020;
   localparam logic [ApbAddrW-1:0] TicCount = 16'h0030;
@@ -77,6 +78,11 @@ module tb_trk_top;
 
   always #(HalfPeriod) clk_i = ~clk_i;
 
+  bit trace_updates = 1'b0;
+  bit overload = 1'b0;
+  longint unsigned last_transfer = 0;
+  longint unsigned visit_gap_max = 0;
+
   // Cycle count and watchdog
   longint unsigned cycle = 0;
   longint unsigned watchdog_limit = 0;
@@ -126,7 +132,8 @@ module tb_trk_top;
     string word = "";
 
     for (int i = 0; i < line.len(); i++) begin
-      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r") begin
+      // Control characters by value, since not every simulator reads the escapes
+      if (line[i] == " " || line[i] == 8'd9 || line[i] == 8'd10 || line[i] == 8'd13) begin
         if (word.len() > 0) begin
           words.push_back(word);
         end
@@ -210,6 +217,22 @@ module tb_trk_top;
   string event_lines[$];
   string tic_lines[$];
   string meas_lines[string];
+  longint reset_time[$];
+  longint fast_first[$];
+  longint fast_count[$];
+  logic [ApbAddrW-1:0] race_address[$];
+  logic [ApbDataW-1:0] race_value[$];
+  logic [ApbDataW-1:0] race_mask[$];
+  bit race_writes[$];
+  int unsigned reset_record_end[$];
+  int unsigned reset_interval_end[$];
+  int unsigned reset_update_end[$];
+  int unsigned reset_data_end[$];
+  int unsigned reset_tic_end[$];
+  bit irq_given = 1'b0;
+  logic [7:0] irq_value;
+  logic [7:0] irq_mask;
+  bit events_off = 1'b0;
   int unsigned case_channels;
   int unsigned case_lanes;
   int unsigned case_rate;
@@ -260,6 +283,21 @@ module tb_trk_top;
       if (tokens[0] == "BUILD" && tokens.size() == 3) begin
         case_channels = int'(number(tokens[1]));
         case_lanes = int'(number(tokens[2]));
+      end else if (tokens[0] == "RACE" && tokens.size() == 4) begin
+        race_address.push_back(ApbAddrW'(number(tokens[1])));
+        race_value.push_back(ApbDataW'(number(tokens[2])));
+        race_mask.push_back(ApbDataW'(number(tokens[3])));
+        race_writes.push_back(1'b0);
+      end else if (tokens[0] == "RACEW" && tokens.size() == 2) begin
+        race_address.push_back(ApbAddrW'(number(tokens[1])));
+        race_value.push_back('0);
+        race_mask.push_back('0);
+        race_writes.push_back(1'b1);
+      end else if (tokens[0] == "FAST" && tokens.size() == 3) begin
+        fast_first.push_back(number(tokens[1]));
+        fast_count.push_back(number(tokens[2]));
+      end else if (tokens[0] == "RESET" && tokens.size() == 2) begin
+        reset_time.push_back(number(tokens[1]));
       end else if (tokens[0] == "RATE" && tokens.size() == 2) begin
         case_rate = int'(number(tokens[1]));
       end else if (tokens[0] == "W" && tokens.size() == 5) begin
@@ -280,6 +318,11 @@ module tb_trk_top;
     end
     $fclose(handle);
   endtask
+
+  // Measurement lines by reset phase, TIC and channel
+  function automatic string meas_key(int unsigned phase, longint tic, longint channel);
+    return $sformatf("%0d.%0d.%0d", phase, tic, channel);
+  endfunction
 
   task automatic load_expected();
     int handle;
@@ -309,11 +352,27 @@ module tb_trk_top;
         "DATA": data_lines.push_back(text);
         "EVENT": event_lines.push_back(text);
         "TIC": tic_lines.push_back(text);
-        "MEAS": meas_lines[$sformatf("%0d.%0d", number(tokens[1]), number(tokens[2]))] = text;
+        "MEAS": meas_lines[meas_key(reset_record_end.size(), number(tokens[1]), number(tokens[2]))] = text;
+        "RESET": begin
+          reset_record_end.push_back(record_lines.size());
+          reset_interval_end.push_back(interval_lines.size());
+          reset_update_end.push_back(update_lines.size());
+          reset_data_end.push_back(data_lines.size());
+          reset_tic_end.push_back(tic_lines.size());
+        end
+        "IRQ": begin
+          irq_given = 1'b1;
+          irq_value = 8'(number(tokens[1]));
+          irq_mask = 8'(number(tokens[2]));
+        end
+        "NOEVENTS": events_off = 1'b1;
         default: fatal_error($sformatf("unparsed expected line: %s", text));
       endcase
     end
     $fclose(handle);
+    if (reset_record_end.size() != reset_time.size()) begin
+      fatal_error($sformatf("%0d resets but %0d RESET lines", reset_time.size(), reset_record_end.size()));
+    end
     if (resp_lines.size() != op_time.size()) begin
       fatal_error($sformatf("%0d operations but %0d RESP lines", op_time.size(), resp_lines.size()));
     end
@@ -365,18 +424,32 @@ module tb_trk_top;
                    psel_i && penable_i && pready_o |-> !$isunknown(pslverr_o))
   else mismatch(KIND_PROTOCOL, "pslverr_o unknown at a completion");
 
-  // APB driver
+  // APB driver. With access_now set, or now given, the setup phase starts at the current falling
+  // edge. The replay (owner 1) and the racing accesses (owner 2) share the bus.
+  bit access_now = 1'b0;
+  int unsigned bus_owner = 0;
+  int unsigned last_waited = 0;
+
   task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] address,
                             input logic [ApbDataW-1:0] data, input logic [3:0] strobe,
-                            output logic [ApbDataW-1:0] read_data, output logic error);
+                            output logic [ApbDataW-1:0] read_data, output logic error,
+                            input bit now = 1'b0, input int unsigned owner = 1);
     int unsigned waited;
 
-    repeat ($urandom_range(2, 0)) begin
+    if (access_now && !now) begin
+      access_now = 1'b0;
+    end else if (!now) begin
+      repeat ($urandom_range(2, 0)) begin
+        @(negedge clk_i);
+      end
       @(negedge clk_i);
     end
+    while (bus_owner != 0 && bus_owner != owner) begin
+      @(negedge clk_i);
+    end
+    bus_owner = owner;
 
     // Setup phase
-    @(negedge clk_i);
     psel_i <= 1'b1;
     penable_i <= 1'b0;
     pwrite_i <= write;
@@ -401,6 +474,7 @@ module tb_trk_top;
     end
     read_data = prdata_o;
     error = pslverr_o;
+    last_waited = waited;
 
     @(negedge clk_i);
     psel_i <= 1'b0;
@@ -409,6 +483,7 @@ module tb_trk_top;
     paddr_i <= ApbAddrW'($urandom);
     pwdata_i <= $urandom;
     pstrb_i <= 4'($urandom);
+    bus_owner = 0;
   endtask
 
   task automatic apb_read(input logic [ApbAddrW-1:0] address, output logic [ApbDataW-1:0] data);
@@ -419,6 +494,33 @@ module tb_trk_top;
       mismatch(KIND_REGISTER, $sformatf("read of 0x%04h refused", address));
     end
   endtask
+
+  // An expected read value is a number, "x", "value/mask" for the masked bits only, or
+  // "first|second" for a value that is one of two
+  function automatic bit read_matches(string token, logic [ApbDataW-1:0] data);
+    for (int i = 0; i < token.len(); i++) begin
+      if (token[i] == "/") begin
+        return (data & ApbDataW'(number(token.substr(i + 1, token.len() - 1)))) ===
+            ApbDataW'(number(token.substr(0, i - 1)));
+      end
+      if (token[i] == "|") begin
+        return read_matches(token.substr(0, i - 1), data) ||
+            read_matches(token.substr(i + 1, token.len() - 1), data);
+      end
+    end
+    return is_any(token) || data === ApbDataW'(number(token));
+  endfunction
+
+  // Run tags as the accepted starts set them, and the items of an earlier run seen after a restart
+  logic [1:0] run_tag[NumChannels];
+  int unsigned started_runs[NumChannels];
+  int unsigned stale_items[NumKinds];
+
+  function automatic void note_stale(kind_e kind, int channel, logic [1:0] tag);
+    if (started_runs[channel] > 1 && tag != run_tag[channel]) begin
+      stale_items[kind]++;
+    end
+  endfunction
 
   // Replays operation index and checks it against its RESP line
   bit saw_refusal = 1'b0;
@@ -447,7 +549,16 @@ module tb_trk_top;
     if (expected_code != 0) begin
       saw_refusal = 1'b1;
     end
-    if (!op_write[index] && !is_any(tokens[5]) && read_data !== ApbDataW'(number(tokens[5]))) begin
+    if (op_write[index] && op_address[index] == ChannelCommand && op_data[index][8] && expected_code == 0 &&
+        op_data[index][7:0] < NumChannels) begin
+      run_tag[op_data[index][7:0]]++;
+      started_runs[op_data[index][7:0]]++;
+      if (trace_updates && started_runs[op_data[index][7:0]] > 1) begin
+        $display("%0d: restart of channel %0d with tag %0d", cycle, op_data[index][7:0],
+                 run_tag[op_data[index][7:0]]);
+      end
+    end
+    if (!op_write[index] && !read_matches(tokens[5], read_data)) begin
       mismatch(KIND_RESP, $sformatf("operation %0d (R 0x%04h, sample %0d): read 0x%08h, expected %s",
                                     index, op_address[index], op_time[index], read_data, tokens[5]));
     end
@@ -470,8 +581,9 @@ module tb_trk_top;
   int unsigned block_position = 0;
   longint unsigned block_first = 0;
   bit strobe_jitter = 1'b1;
+  longint unsigned sample_base = 0;
+  int unsigned resets_done = 0;
   int unsigned strobe_delay = 3;
-  bit trace_updates = 1'b0;
 
   always @(posedge clk_i) begin
     if (watchdog_limit != 0 && cycle >= watchdog_limit) begin
@@ -485,12 +597,25 @@ module tb_trk_top;
   longint unsigned boundary_cycle[$];
   longint unsigned boundary_first[$];
 
+  // Stretches of samples strobed in every other cycle, closer than the rate allows (FAST lines)
+  function automatic bit fast_samples(longint index);
+    foreach (fast_first[i]) begin
+      if (index >= fast_first[i] && index < fast_first[i] + fast_count[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic strobe(int unsigned index);
     int unsigned gap;
 
     gap = spacing;
     if (strobe_jitter && $urandom_range(15, 0) == 0) begin
       gap += $urandom_range(strobe_delay, 1);
+    end
+    if (fast_samples(index)) begin
+      gap = 2;
     end
     // Idle cycles are skipped with one delay, which the simulators run far faster than one wait
     // an edge. The task is entered at a falling edge, so the delay ends on one.
@@ -503,9 +628,16 @@ module tb_trk_top;
     sample_valid_i <= 1'b1;
     sample_i <= samples[index];
     @(posedge clk_i);
+    count_strobe(index);
+    @(negedge clk_i);
+    sample_valid_i <= 1'b0;
+    sample_i <= SampleW'($urandom);
+  endtask
+
+  function automatic void count_strobe(int unsigned index);
     last_strobe = cycle;
     if (block_position == 0) begin
-      block_first = index;
+      block_first = index - sample_base;
     end
     if (block_position == block_samples - 1) begin
       boundary_cycle.push_back(cycle);
@@ -515,10 +647,7 @@ module tb_trk_top;
       block_position++;
     end
     samples_sent = index + 1;
-    @(negedge clk_i);
-    sample_valid_i <= 1'b0;
-    sample_i <= SampleW'($urandom);
-  endtask
+  endfunction
 
   // A completed RATE write starts a new block at the next strobe
   function automatic void rate_written(int index);
@@ -529,6 +658,7 @@ module tb_trk_top;
         number(tokens[4]) == 0) begin
       block_samples = 33 * rate_lanes(trk_rate_e'(op_data[index][1:0]));
       block_position = 0;
+      spacing = (op_data[index][1:0] == 2'd0) ? 4 : (op_data[index][1:0] == 2'd1) ? 20 : 40;
     end
   endfunction
 
@@ -540,6 +670,7 @@ module tb_trk_top;
   int unsigned tic_index = 0;
   int unsigned tics_done = 0;
   int unsigned extra[NumKinds];
+  int unsigned skipped[NumKinds];
   bit meas_matched[string];
 
   // Record cycles by channel, tag and epoch, for the record-to-update time
@@ -564,9 +695,31 @@ module tb_trk_top;
     return $sformatf("%0d.%0d.%0d", channel, tag, epoch);
   endfunction
 
+  function automatic bit line_uncertain(string line);
+    tokens_t tokens;
+
+    tokens = split(line);
+    return tokens.size() > 0 && tokens[tokens.size()-1] == "uncertain";
+  endfunction
+
+  function automatic bit uncertain_from(ref string lines[$], input int unsigned index);
+    for (int i = index; i < lines.size(); i++) begin
+      if (!line_uncertain(lines[i])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A line marked uncertain may be missing, so lines that do not match are passed over while
+  // they are uncertain
   function automatic void check_stream(kind_e kind, ref string lines[$], ref int unsigned index,
                                        input values_t got, input int unsigned skip, string context_text);
     checked[kind]++;
+    while (index < lines.size() && line_uncertain(lines[index]) && !fields_match(lines[index], got, skip)) begin
+      skipped[kind]++;
+      index++;
+    end
     if (index >= lines.size()) begin
       extra[kind]++;
       mismatch(kind, $sformatf("%s %s came after all %0d expected lines (%s)", kind_name(kind),
@@ -600,6 +753,10 @@ module tb_trk_top;
     forever begin
       @(posedge clk_i);
       if (released) begin
+        if ((dut.record_valid && dut.record_ready) === 1'b1 || (dut.interval_valid && dut.interval_ready) === 1'b1 ||
+            (dut.update_valid && dut.update_ready) === 1'b1) begin
+          last_transfer = cycle;
+        end
         if (dut.record_valid === 1'b1 && dut.record_ready === 1'b1) begin
           take_record(dut.record);
         end
@@ -634,6 +791,7 @@ module tb_trk_top;
     got.push_back(longint'(record.tag));
     got.push_back(longint'(record.epoch));
     take_sums(got, record.sums);
+    note_stale(KIND_RECORD, int'(record.channel), record.tag);
     check_stream(KIND_RECORD, record_lines, record_index, got, 1 << 4,
                  $sformatf("channel %0d epoch %0d at sample %0d", record.channel, record.epoch, samples_sent));
     record_cycle[key(record.channel, record.tag, record.epoch)] = cycle;
@@ -648,6 +806,7 @@ module tb_trk_top;
     got.push_back(longint'(interval.epochs));
     got.push_back(longint'(interval.four_quadrant));
     take_interval_sums(got, interval.sums);
+    note_stale(KIND_INTERVAL, int'(interval.channel), interval.tag);
     check_stream(KIND_INTERVAL, interval_lines, interval_index, got, 0,
                  $sformatf("channel %0d last epoch %0d", interval.channel, interval.last_epoch));
   endfunction
@@ -665,6 +824,7 @@ module tb_trk_top;
     got.push_back(longint'(update.step));
     got.push_back(longint'(update.loop_state));
     got.push_back(longint'(update.cn0));
+    note_stale(KIND_UPDATE, int'(update.channel), update.tag);
     check_stream(KIND_UPDATE, update_lines, update_index, got, 0,
                  $sformatf("channel %0d target epoch %0d", update.channel, update.target_epoch));
 
@@ -711,19 +871,17 @@ module tb_trk_top;
     got.push_back(longint'(data_word.epoch));
     got.push_back(longint'(data_word.bits));
 
-    // A word marked uncertain may be missing
-    while (data_index < data_lines.size() && !fields_match(data_lines[data_index], got, 0)) begin
-      tokens = split(data_lines[data_index]);
-      if (tokens[tokens.size()-1] != "uncertain") begin
-        break;
-      end
-      data_index++;
-    end
     check_stream(KIND_DATA, data_lines, data_index, got, 0,
                  $sformatf("channel %0d epoch %0d", data_word.channel, data_word.epoch));
   endfunction
 
+  longint unsigned last_visit_command = 0;
+
   function automatic void take_visit(trk_visit_t visit);
+    if (visits_in_block > 0 && cycle - last_visit_command > visit_gap_max) begin
+      visit_gap_max = cycle - last_visit_command;
+    end
+    last_visit_command = cycle;
     visit_cycle[visit.channel] = cycle;
     visit_seen[visit.channel] = 1'b1;
     visits_in_block++;
@@ -736,7 +894,7 @@ module tb_trk_top;
     tokens_t tokens;
 
     tic = tics_done + 1;
-    name = $sformatf("%0d.%0d", tic, channel);
+    name = meas_key(resets_done, tic, channel);
     checked[KIND_MEAS]++;
     if (!meas_lines.exists(name)) begin
       extra[KIND_MEAS]++;
@@ -804,7 +962,10 @@ module tb_trk_top;
           visit_time_max = taken;
           visit_time_channels = visits_in_block;
         end
-        if (taken > bound) begin
+        // The bound needs the block before to have ended in time, which strobes closer than the
+        // rate do not leave
+        if (taken > bound && !fast_samples(longint'(block_done.first_sample) + sample_base) &&
+            !fast_samples(longint'(block_done.first_sample) + sample_base - block_samples)) begin
           mismatch(KIND_VISIT, $sformatf("block at sample %0d: %0d visits took %0d cycles, bound %0d",
                                          block_done.first_sample, visits_in_block, taken, bound));
         end
@@ -819,7 +980,7 @@ module tb_trk_top;
     if (block_done.tic) begin
       tics_done++;
       for (int channel = 0; channel < NumChannels; channel++) begin
-        name = $sformatf("%0d.%0d", tics_done, channel);
+        name = meas_key(resets_done, tics_done, channel);
         if (meas_lines.exists(name) && !meas_matched.exists(name)) begin
           tokens = split(meas_lines[name]);
           checked[KIND_MEAS]++;
@@ -852,6 +1013,7 @@ module tb_trk_top;
 
   task automatic final_reads();
     logic [ApbDataW-1:0] value;
+    logic [ApbDataW-1:0] enables;
     tokens_t tokens;
     longint expected_count;
     longint expected_sample;
@@ -912,7 +1074,14 @@ module tb_trk_top;
         events_cleared = 1'b1;
       end
     end
-    if (!irq_cleared) begin
+    if (irq_given) begin
+      apb_read(IrqStatus, value);
+      checked[KIND_REGISTER]++;
+      if ((value[7:0] & irq_mask) != irq_value) begin
+        mismatch(KIND_REGISTER, $sformatf("IRQ_STATUS 0x%02h at the end, expected 0x%02h under mask 0x%02h",
+                                          value[7:0], irq_value, irq_mask));
+      end
+    end else if (!irq_cleared) begin
       apb_read(IrqStatus, value);
       checked[KIND_REGISTER]++;
       if (value[IRQ_RECORD_OVERRUN] || value[IRQ_LOOP_OVERRUN] || value[IRQ_DATA_OVERFLOW] ||
@@ -927,9 +1096,19 @@ module tb_trk_top;
       end
     end
 
+    // The interrupt line against the status and enables, with nothing left to change them
+    apb_read(IrqStatus, value);
+    apb_read(IrqEnable, enables);
+    @(posedge clk_i);
+    checked[KIND_REGISTER]++;
+    if (irq_o !== |(value[7:0] & enables[7:0])) begin
+      mismatch(KIND_REGISTER, $sformatf("irq_o %b with IRQ_STATUS 0x%02h and IRQ_ENABLE 0x%02h", irq_o,
+                                        value[7:0], enables[7:0]));
+    end
+
     // Events of each channel's last run
-    if (events_cleared) begin
-      $display("EVENT lines not checked: the case clears CH_EVENTS");
+    if (events_cleared || events_off) begin
+      $display("EVENT lines not checked: the case clears CH_EVENTS or turns the check off");
       return;
     end
     foreach (started[c]) begin
@@ -939,6 +1118,9 @@ module tb_trk_top;
     end
     foreach (op_time[i]) begin
       tokens = split(resp_lines[i]);
+      if (reset_time.size() > 0 && op_time[i] <= reset_time[reset_time.size()-1]) begin
+        continue;
+      end
       if (op_write[i] && op_address[i] == ChannelCommand && op_data[i][8] && number(tokens[4]) == 0 &&
           op_data[i][7:0] < NumChannels) begin
         started[op_data[i][7:0]] = 1'b1;
@@ -969,21 +1151,9 @@ module tb_trk_top;
   endtask
 
   function automatic bit streams_done();
-    return record_index >= record_lines.size() && interval_index >= interval_lines.size() &&
-        update_index >= update_lines.size() && tic_index >= tic_lines.size() &&
-        (data_index >= data_lines.size() || uncertain_rest());
-  endfunction
-
-  function automatic bit uncertain_rest();
-    tokens_t tokens;
-
-    for (int i = data_index; i < data_lines.size(); i++) begin
-      tokens = split(data_lines[i]);
-      if (tokens[tokens.size()-1] != "uncertain") begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
+    return uncertain_from(record_lines, record_index) && uncertain_from(interval_lines, interval_index) &&
+        uncertain_from(update_lines, update_index) && tic_index >= tic_lines.size() &&
+        uncertain_from(data_lines, data_index);
   endfunction
 
   function automatic void report_streams();
@@ -1021,9 +1191,222 @@ module tb_trk_top;
     end
   endfunction
 
+  // Accesses racing the visits (+race). After a visit command the racer starts an access with its
+  // setup phase a chosen number of cycles later, stepping through RaceSpan offsets for each of the
+  // four RAM windows in turn. Reads are checked under their mask, and a RACEW word is written with
+  // random data and read back at its next turn.
+  localparam int unsigned RaceSpan = VisitLead + 2 * VisitClocksCut + WriteBackDelay;
+  localparam int unsigned RaceWindows = 4;
+  int unsigned race_hits[RaceWindows][RaceSpan];
+  int unsigned race_waits_max[RaceWindows];
+  int unsigned race_count = 0;
+  bit race_enabled = 1'b0;
+
+  function automatic int unsigned race_window(logic [ApbAddrW-1:0] address);
+    if (address < 16'h4000) begin
+      return 0;
+    end
+    if (address < 16'h8000) begin
+      return address[6:0] < 7'h20 ? 1 : 2;
+    end
+    return 3;
+  endfunction
+
+  initial begin
+    int unsigned turn[RaceWindows];
+    logic [ApbDataW-1:0] written[$];
+    bit pending_read[$];
+    int unsigned window;
+    int unsigned offset;
+    int entry;
+    logic [ApbDataW-1:0] data;
+    logic error;
+
+    foreach (turn[w]) begin
+      turn[w] = 0;
+    end
+    #2;
+    race_enabled = $test$plusargs("race") && race_address.size() > 0;
+    foreach (race_address[i]) begin
+      written.push_back('0);
+      pending_read.push_back(1'b0);
+    end
+    while (race_enabled) begin
+      @(posedge clk_i);
+      if (!(released && rst_ni === 1'b1 && dut.visit_valid === 1'b1 && dut.visit_ready === 1'b1 &&
+            bus_owner == 0)) begin
+        continue;
+      end
+
+      // Entry of this window at its turn
+      window = race_count % RaceWindows;
+      offset = (race_count / RaceWindows) % RaceSpan;
+      entry = -1;
+      for (int step = 0; step < race_address.size() && entry < 0; step++) begin
+        int candidate;
+        candidate = (turn[window] + step) % race_address.size();
+        if (race_window(race_address[candidate]) == window) begin
+          entry = candidate;
+          turn[window] = candidate + 1;
+        end
+      end
+      if (entry < 0) begin
+        race_count++;
+        continue;
+      end
+
+      repeat (offset + 1) begin
+        @(negedge clk_i);
+      end
+      if (bus_owner != 0 || !released) begin
+        continue;
+      end
+      if (race_writes[entry] && !pending_read[entry]) begin
+        written[entry] = $urandom;
+        apb_access(1'b1, race_address[entry], written[entry], 4'hF, data, error, 1'b1, 2);
+        pending_read[entry] = 1'b1;
+      end else begin
+        apb_access(1'b0, race_address[entry], '0, 4'h0, data, error, 1'b1, 2);
+        if (race_writes[entry]) begin
+          pending_read[entry] = 1'b0;
+          if (data !== written[entry]) begin
+            mismatch(KIND_RESP, $sformatf("racing read of 0x%04h at offset %0d: 0x%08h, written 0x%08h",
+                                          race_address[entry], offset, data, written[entry]));
+          end
+        end else if ((data & race_mask[entry]) !== race_value[entry]) begin
+          mismatch(KIND_RESP, $sformatf("racing read of 0x%04h at offset %0d: 0x%08h, expected 0x%08h under 0x%08h",
+                                        race_address[entry], offset, data, race_value[entry], race_mask[entry]));
+        end
+      end
+      checked[KIND_RESP]++;
+      if (error !== 1'b0) begin
+        mismatch(KIND_RESP, $sformatf("racing access to 0x%04h at offset %0d refused", race_address[entry], offset));
+      end
+      race_hits[window][offset]++;
+      if (last_waited > race_waits_max[window]) begin
+        race_waits_max[window] = last_waited;
+      end
+      race_count++;
+    end
+  end
+
+  function automatic void report_race();
+    string missing;
+    string names[RaceWindows] = '{"configuration", "status", "measurement", "code"};
+
+    $display("visit commands within a block at most %0d cycles apart", visit_gap_max);
+    if (!race_enabled) begin
+      return;
+    end
+    if (visit_gap_max > VisitClocksCut) begin
+      mismatch(KIND_VISIT, $sformatf("visit commands %0d cycles apart while accesses raced them", visit_gap_max));
+    end
+    for (int w = 0; w < RaceWindows; w++) begin
+      missing = "";
+      for (int offset = 0; offset < RaceSpan; offset++) begin
+        if (race_hits[w][offset] == 0) begin
+          missing = {missing, $sformatf(" %0d", offset)};
+        end
+      end
+      $display("racing accesses to the %s window: at most %0d wait states, offsets not reached:%s", names[w],
+               race_waits_max[w], missing.len() > 0 ? missing : " none");
+      if (missing.len() > 0) begin
+        mismatch(KIND_RESP, $sformatf("racing %s accesses missed offsets%s", names[w], missing));
+      end
+    end
+  endfunction
+
+  // Lines of the run before a reset that have not come by the reset. Only uncertain ones may stay
+  // missing.
+  function automatic void end_phase(kind_e kind, ref string lines[$], ref int unsigned index,
+                                    input int unsigned last);
+    while (index < last) begin
+      if (line_uncertain(lines[index])) begin
+        skipped[kind]++;
+      end else begin
+        mismatch(kind, $sformatf("missing before the reset from %0d: %s", index, lines[index]));
+      end
+      index++;
+    end
+  endfunction
+
+  // Reset in mid-run. Strobes come in every cycle while the internal reset is asserted, and the
+  // engine must ignore them. The access of operation first_op (if any) starts in the cycle
+  // rst_ni rises, and the strobe of sample index comes in the first cycle after the release.
+  task automatic reset_engine(int unsigned reset_index, int unsigned index, int first_op);
+    @(negedge clk_i);
+    while (bus_owner != 0) begin
+      @(negedge clk_i);
+    end
+    bus_owner = 1;
+    rst_ni <= 1'b0;
+    sample_valid_i <= 1'b1;
+    sample_i <= SampleW'($urandom);
+    end_phase(KIND_RECORD, record_lines, record_index, reset_record_end[reset_index]);
+    end_phase(KIND_INTERVAL, interval_lines, interval_index, reset_interval_end[reset_index]);
+    end_phase(KIND_UPDATE, update_lines, update_index, reset_update_end[reset_index]);
+    end_phase(KIND_DATA, data_lines, data_index, reset_data_end[reset_index]);
+    end_phase(KIND_TIC, tic_lines, tic_index, reset_tic_end[reset_index]);
+    repeat (ResetCycles) begin
+      @(negedge clk_i);
+      sample_i <= SampleW'($urandom);
+    end
+
+    // Engine state that the reset returns to its reset values
+    block_samples = 33 * rate_lanes(RATE_20M46);
+    block_position = 0;
+    sample_base = index;
+    resets_done++;
+    boundary_cycle.delete();
+    boundary_first.delete();
+    visits_in_block = 0;
+    tics_done = 0;
+    meas_matched.delete();
+    saw_refusal = 1'b0;
+    foreach (visit_seen[c]) begin
+      visit_seen[c] = 1'b0;
+      run_tag[c] = '0;
+      started_runs[c] = 0;
+    end
+
+    rst_ni <= 1'b1;
+    fork
+      begin
+        if (first_op >= 0) begin
+          access_now = 1'b1;
+          replay_op(first_op);
+        end else begin
+          bus_owner = 0;
+        end
+      end
+      begin
+        do begin
+          @(negedge clk_i);
+          if (!released) begin
+            sample_i <= SampleW'($urandom);
+          end
+        end while (!released);
+        sample_i <= samples[index];
+        @(posedge clk_i);
+        count_strobe(index);
+        @(negedge clk_i);
+        sample_valid_i <= 1'b0;
+      end
+    join
+  endtask
+
   // Main sequence
   initial begin
+    foreach (run_tag[c]) begin
+      run_tag[c] = '0;
+      started_runs[c] = 0;
+    end
+  end
+
+  initial begin
     int unsigned next_op;
+    int unsigned next_reset;
+    int unsigned slowest;
     longint unsigned drain_start;
     bit offsets_required;
     int unsigned failures;
@@ -1040,6 +1423,7 @@ module tb_trk_top;
       fatal_error("+strobe_delay must be at least 1");
     end
     trace_updates = $test$plusargs("trace_updates");
+    overload = $test$plusargs("overload");
     load_samples();
     load_stimulus();
     load_expected();
@@ -1048,8 +1432,17 @@ module tb_trk_top;
                             case_channels, case_lanes, NumChannels, NumLanes));
     end
     spacing = (case_rate == 0) ? 4 : (case_rate == 1) ? 20 : 40;
+    // The slowest rate that the case writes sets the watchdog
+    slowest = spacing;
+    foreach (op_time[i]) begin
+      if (op_write[i] && op_address[i] == RateRegister && op_data[i][1:0] == 2'd2) begin
+        slowest = 40;
+      end else if (op_write[i] && op_address[i] == RateRegister && op_data[i][1:0] == 2'd1 && slowest < 20) begin
+        slowest = 20;
+      end
+    end
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
-      watchdog_limit = longint'(samples.size()) * (spacing + 2) + longint'(op_time.size()) * 200 + 200_000;
+      watchdog_limit = longint'(samples.size()) * (slowest + 2) + longint'(op_time.size()) * 200 + 200_000;
     end
     $display("case %s: %0d samples, %0d operations, %0d records, %0d updates, %0d data words, %0d TICs",
              case_dir, samples.size(), op_time.size(), record_lines.size(), update_lines.size(),
@@ -1064,11 +1457,23 @@ module tb_trk_top;
     rst_ni <= 1'b1;
 
     next_op = 0;
+    next_reset = 0;
     for (int unsigned index = 0; index < samples.size(); index++) begin
       while (next_op < op_time.size() && op_time[next_op] <= longint'(index)) begin
         replay_op(next_op);
         rate_written(next_op);
         next_op++;
+      end
+      if (next_reset < reset_time.size() && reset_time[next_reset] == longint'(index)) begin
+        if (next_op < op_time.size() && op_time[next_op] == longint'(index) + 1) begin
+          reset_engine(next_reset, index, next_op);
+          rate_written(next_op);
+          next_op++;
+        end else begin
+          reset_engine(next_reset, index, -1);
+        end
+        next_reset++;
+        continue;
       end
       strobe(index);
     end
@@ -1082,6 +1487,11 @@ module tb_trk_top;
     while (!streams_done() && cycle < drain_start + DrainCycles) begin
       @(posedge clk_i);
     end
+
+    // An overloaded case has only uncertain lines left, so it waits for the transfers to stop
+    while (overload && cycle < last_transfer + QuietCycles && cycle < drain_start + 10 * DrainCycles) begin
+      @(posedge clk_i);
+    end
     repeat (QuietCycles) begin
       @(posedge clk_i);
     end
@@ -1090,17 +1500,20 @@ module tb_trk_top;
     // Summary
     report_streams();
     report_offsets(offsets_required);
-    if (record_index < record_lines.size()) begin
+    report_race();
+    $display("items of an earlier run after their channel's restart: records %0d, intervals %0d, updates %0d",
+             stale_items[KIND_RECORD], stale_items[KIND_INTERVAL], stale_items[KIND_UPDATE]);
+    if (!uncertain_from(record_lines, record_index)) begin
       mismatch(KIND_RECORD, $sformatf("missing from %0d: %s", record_index, record_lines[record_index]));
     end
-    if (interval_index < interval_lines.size()) begin
+    if (!uncertain_from(interval_lines, interval_index)) begin
       mismatch(KIND_INTERVAL, $sformatf("missing from %0d: %s", interval_index,
                                         interval_lines[interval_index]));
     end
-    if (update_index < update_lines.size()) begin
+    if (!uncertain_from(update_lines, update_index)) begin
       mismatch(KIND_UPDATE, $sformatf("missing from %0d: %s", update_index, update_lines[update_index]));
     end
-    if (!streams_done() && data_index < data_lines.size()) begin
+    if (!uncertain_from(data_lines, data_index)) begin
       mismatch(KIND_DATA, $sformatf("missing from %0d: %s", data_index, data_lines[data_index]));
     end
     if (tic_index < tic_lines.size()) begin
@@ -1108,8 +1521,8 @@ module tb_trk_top;
     end
     failures = 0;
     for (int kind = 0; kind < NumKinds; kind++) begin
-      $display("%s checked %0d, mismatches %0d, extra %0d", kind_name(kind_e'(kind)), checked[kind],
-               mismatches[kind], extra[kind]);
+      $display("%s checked %0d, mismatches %0d, extra %0d, uncertain and missing %0d",
+               kind_name(kind_e'(kind)), checked[kind], mismatches[kind], extra[kind], skipped[kind]);
       failures += mismatches[kind];
     end
     if (failures > 0) begin
