@@ -839,6 +839,30 @@ package mrj_trk_pkg;
     logic [SecCountW-1:0]      window_count;
   } trk_sync_chan_t;
 
+  localparam int unsigned SecWordAddrW = $clog2(SecCodeWords);
+  localparam int unsigned SecSlotWordsW = SecWordAddrW - SecSlotW;
+
+  // Sign window handed to the matcher, newest sign in bit 0. The length is
+  // kept as Ns - 1 so that the entry and its result fill one 64-bit word.
+  typedef struct packed {
+    logic [SecErrorsW-1:0]   errors;
+    logic [SecSlotW-1:0]     slot;
+    logic [SecPosW-1:0]      len_minus_one;
+    logic [SecWindowMax-1:0] window;
+  } trk_sync_snap_t;
+
+  // Matcher result, with pos of the snapshot's newest sign when found
+  typedef struct packed {
+    logic               inverted;
+    logic [SecPosW-1:0] last_pos;
+    logic               found;
+  } trk_sync_result_t;
+
+  typedef struct packed {
+    trk_sync_result_t result;
+    trk_sync_snap_t   snap;
+  } trk_sync_search_t;
+
 endpackage
 
 /* verilator lint_on UNUSEDPARAM */

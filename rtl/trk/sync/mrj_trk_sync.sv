@@ -2,10 +2,10 @@
 //
 // Corr writes each epoch record into the record RAM and we queue its channel.
 // Records are then taken in queue order, one at a time: we read the record and
-// the channel's sync state, run bit sync, the bit position, the coherent
-// interval and the data bits on them, send what closed and write the state back.
-// Secondary-code sync is not built yet, so a channel with a secondary code stays
-// unaligned and passes one-epoch intervals.
+// the channel's sync state, run bit sync or apply a secondary search result, wipe
+// the secondary chip, and run the position, the coherent interval and the data
+// bits on them, send what closed and write the state back. A full sign window goes
+// to the background matcher, whose result waits for the channel's next record.
 
 `include "mrj_assert.svh"
 
@@ -48,6 +48,9 @@ module mrj_trk_sync
     S_INDEX,
     S_PLACE,
     S_COH,
+    S_CHIP,
+    S_CHIP_LOAD,
+    S_WIPE,
     S_UPDATE,
     S_WRITE,
     S_SEND
@@ -93,6 +96,31 @@ module mrj_trk_sync
   logic [RunTagW-1:0] overrun_seen_tag_q;
   logic bit_sync_event_q;
   logic bit_sync_event_d;
+
+  // Secondary search and wipe-off
+  logic [NumChannels-1:0] search_open;
+  logic [NumChannels-1:0] search_done;
+  logic search_wait;
+  logic result_read;
+  logic result_open_q;
+  trk_sync_result_t search_result;
+  trk_sync_result_t result_q;
+  logic sec_found_q;
+  logic sec_sync_event_q;
+  logic sec_sync_event_d;
+  logic snapshot_q;
+  logic snapshot_d;
+  logic snap_valid;
+  trk_sync_snap_t snap;
+  logic chip_req;
+  logic [SecWordAddrW-1:0] chip_addr;
+  logic [ApbDataW-1:0] code_rdata;
+  logic match_req;
+  logic [SecWordAddrW-1:0] match_addr;
+  logic match_gnt;
+  logic [ApbDataW-1:0] chip_word_q;
+  logic wipe_negate;
+  logic complement_q;
 
   // Serial remainder
   logic mod_start;
@@ -150,7 +178,9 @@ module mrj_trk_sync
       .channel_o     (queue_channel)
   );
 
-  assign queue_pop = (step_q == S_IDLE) && queue_valid;
+  // The record of a channel whose search has not finished waits at the head
+  assign search_wait = search_open[queue_channel] && !search_done[queue_channel];
+  assign queue_pop   = (step_q == S_IDLE) && queue_valid && !search_wait;
 
   // A record is taken when its read is issued, and the intake waits in that cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,7 +306,7 @@ module mrj_trk_sync
     end else begin
       check_period = SecLenW'(1);
     end
-    check_tracks_pos = work_q.aligned || check_bit_mode;
+    check_tracks_pos = work_q.aligned || check_bit_mode || (result_open_q && result_q.found);
     check_stale = (record_q.tag != tags_i[channel_q]) || (record_q.tag != work_q.cfg.tag);
     check_consecutive = work_q.prev_valid && (record_q.epoch == work_q.prev_epoch + 1'b1);
     check_difference = work_q.prev_valid ? record_q.epoch - work_q.prev_epoch : record_q.epoch;
@@ -326,24 +356,30 @@ module mrj_trk_sync
   logic [HistW-1:0] update_second;
   logic [BitLenW-1:0] update_best;
   trk_int_iq_t [NumTaps-1:0] update_open;
+  trk_int_iq_t [NumTaps-1:0] update_base;
+  logic [NumTaps-1:0][IntervalW:0] update_carry_i;
+  logic [NumTaps-1:0][IntervalW:0] update_carry_q;
+  logic signed [BitSumW-1:0] update_bit_base;
+  logic [BitSumW:0] update_bit_carry;
 
   always_comb begin
     update_sign = record_q.sums[TAP_P].i[CorrW-1];
     update_close = (work_q.coh_pos == work_q.cfg.coh_epochs - 1'b1) ||
         (SecLenW'(work_q.pos) == period_q - 1'b1);
+    // A wiped record holds the complement of its sums, and the missing one enters
+    // each adder as the carry below an extra low bit
     for (int tap = 0; tap < NumTaps; tap++) begin
-      update_open[tap] = record_sums[tap];
-      if (work_q.open_epochs != '0) begin
-        update_open[tap].i = work_q.open.sums[tap].i + record_sums[tap].i;
-        update_open[tap].q = work_q.open.sums[tap].q + record_sums[tap].q;
-      end
+      update_base[tap] = (work_q.open_epochs != '0) ? work_q.open.sums[tap] : '0;
+      update_carry_i[tap] = {update_base[tap].i, 1'b1} + {record_sums[tap].i, complement_q};
+      update_carry_q[tap] = {update_base[tap].q, 1'b1} + {record_sums[tap].q, complement_q};
+      update_open[tap].i = update_carry_i[tap][IntervalW:1];
+      update_open[tap].q = update_carry_q[tap][IntervalW:1];
     end
 
     update_bit_open = (work_q.pos == '0) || work_q.bit_open;
-    update_bit_sum  = BitSumW'(record_q.sums[TAP_P].i);
-    if (work_q.pos != '0) begin
-      update_bit_sum = work_q.bit_sum + update_bit_sum;
-    end
+    update_bit_base = (work_q.pos != '0) ? work_q.bit_sum : '0;
+    update_bit_carry = {update_bit_base, 1'b1} + {BitSumW'(record_sums[TAP_P].i), complement_q};
+    update_bit_sum = update_bit_carry[BitSumW:1];
     update_bit = update_bit_sum[BitSumW-1];
     update_word_full = (work_q.word_bits == WordBitsW'(DataBits - 1));
 
@@ -389,6 +425,8 @@ module mrj_trk_sync
     mod_dividend = check_difference;
     mod_modulus = check_period;
     bit_sync_event_d = bit_sync_event_q;
+    sec_sync_event_d = sec_sync_event_q;
+    snapshot_d = snapshot_q;
     place_need_coh = 1'b0;
 
     unique case (step_q)
@@ -407,6 +445,11 @@ module mrj_trk_sync
 
       S_CHECK: begin
         bit_sync_event_d = 1'b0;
+        sec_sync_event_d = 1'b0;
+        snapshot_d = 1'b0;
+        if (check_sec_mode && result_open_q && result_q.found) begin
+          work_d.pos = result_q.last_pos;
+        end
         if (check_stale) begin
           step_d = S_UPDATE;
         end else if (check_tracks_pos && !check_consecutive) begin
@@ -449,6 +492,13 @@ module mrj_trk_sync
             bit_sync_event_d = 1'b1;
             place_need_coh = 1'b1;
           end
+        end else if (sec_found_q) begin
+          work_d.pos = SecPosW'(place_index);
+          work_d.aligned = 1'b1;
+          work_d.sec_sync = 1'b1;
+          work_d.inverted = result_q.inverted;
+          sec_sync_event_d = 1'b1;
+          place_need_coh = 1'b1;
         end else if (!sec_mode_q) begin
           work_d.aligned = 1'b1;
           work_d.pos = '0;
@@ -460,16 +510,22 @@ module mrj_trk_sync
           mod_start = 1'b1;
           step_d = S_COH;
         end else begin
-          step_d = S_UPDATE;
+          step_d = (sec_mode_q && work_d.aligned) ? S_CHIP : S_UPDATE;
         end
       end
 
       S_COH: begin
         if (mod_done) begin
           work_d.coh_pos = EpochsW'(mod_remainder);
-          step_d = S_UPDATE;
+          step_d = sec_mode_q ? S_CHIP : S_UPDATE;
         end
       end
+
+      S_CHIP: step_d = S_CHIP_LOAD;
+
+      S_CHIP_LOAD: step_d = S_WIPE;
+
+      S_WIPE: step_d = S_UPDATE;
 
       S_UPDATE: begin
         if (!stale_q) begin
@@ -510,6 +566,7 @@ module mrj_trk_sync
             work_d.window_count = work_q.window_count + 1'b1;
             if ((SecCountW + 1)'(work_q.window_count) + 1'b1 == update_window_width) begin
               work_d.window_count = '0;
+              snapshot_d = 1'b1;
             end
           end
 
@@ -537,9 +594,13 @@ module mrj_trk_sync
       step_q <= S_IDLE;
       channel_q <= '0;
       bit_sync_event_q <= 1'b0;
+      sec_sync_event_q <= 1'b0;
+      snapshot_q <= 1'b0;
     end else begin
       step_q <= step_d;
       bit_sync_event_q <= bit_sync_event_d;
+      sec_sync_event_q <= sec_sync_event_d;
+      snapshot_q <= snapshot_d;
       if (queue_pop) begin
         channel_q <= queue_channel;
       end
@@ -550,6 +611,24 @@ module mrj_trk_sync
     work_q <= work_d;
     if (step_q == S_LOAD) begin
       record_q <= trk_record_t'(record_rdata);
+      result_q <= search_result;
+    end
+    if (step_q == S_READ) begin
+      result_open_q <= result_read;
+    end
+    if (step_q == S_CHIP_LOAD) begin
+      chip_word_q <= code_rdata;
+    end
+    if (step_q == S_CHECK) begin
+      complement_q <= 1'b0;
+      sec_found_q  <= check_sec_mode && result_open_q && result_q.found;
+    end
+    if (step_q == S_WIPE) begin
+      complement_q <= wipe_negate;
+      for (int tap = 0; tap < NumTaps; tap++) begin
+        record_q.sums[tap].i <= wipe_negate ? ~record_q.sums[tap].i : record_q.sums[tap].i;
+        record_q.sums[tap].q <= wipe_negate ? ~record_q.sums[tap].q : record_q.sums[tap].q;
+      end
     end
     if (step_q == S_CHECK) begin
       stale_q       <= check_stale;
@@ -585,7 +664,7 @@ module mrj_trk_sync
         interval_valid_q <= !stale_q && (!work_q.aligned || update_close);
         data_pending_q <= !stale_q && work_q.aligned && !pilot_q && update_bit_open &&
             update_word_full && (SecLenW'(work_q.pos) == period_q - 1'b1);
-        status_valid_q <= (!stale_q && bit_sync_event_q) ||
+        status_valid_q <= (!stale_q && (bit_sync_event_q || sec_sync_event_q)) ||
             (overrun_seen_q && overrun_seen_tag_q == work_q.cfg.tag);
       end
     end
@@ -604,7 +683,7 @@ module mrj_trk_sync
       status_q.sec_sync <= work_q.sec_sync;
       status_q.inverted <= work_q.inverted;
       status_q.ev_bit_sync <= !stale_q && bit_sync_event_q;
-      status_q.ev_sec_sync <= 1'b0;
+      status_q.ev_sec_sync <= !stale_q && sec_sync_event_q;
       status_q.ev_record_overrun <= overrun_seen_q && (overrun_seen_tag_q == work_q.cfg.tag);
     end
   end
@@ -629,6 +708,39 @@ module mrj_trk_sync
   assign status_valid_o           = status_valid_q;
   assign status_o                 = status_q;
 
+  // Secondary search
+  assign result_read              = (step_q == S_READ) && search_open[channel_q];
+  assign snap_valid               = (step_q == S_WRITE) && snapshot_q && !stale_q && !killed_q;
+  assign snap.window              = work_q.window;
+  assign snap.len_minus_one       = SecPosW'(work_q.cfg.sec_len - 1'b1);
+  assign snap.slot                = work_q.cfg.sec_slot;
+  assign snap.errors              = work_q.cfg.sec_errors;
+
+  mrj_trk_sync_match u_match (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_take),
+      .start_channel_i (chan_start_i.channel),
+      .snap_valid_i    (snap_valid),
+      .snap_channel_i  (channel_q),
+      .snap_i          (snap),
+      .result_read_i   (result_read),
+      .result_channel_i(channel_q),
+      .result_o        (search_result),
+      .open_o          (search_open),
+      .done_o          (search_done),
+      .code_req_o      (match_req),
+      .code_addr_o     (match_addr),
+      .code_gnt_i      (match_gnt),
+      .code_rdata_i    (code_rdata)
+  );
+
+  // Secondary chip of the record, times the polarity
+  assign wipe_negate = work_q.inverted ^ chip_word_q[work_q.pos[4:0]];
+
+  assign chip_req = (step_q == S_CHIP);
+  assign chip_addr = {work_q.cfg.sec_slot, work_q.pos[SecPosW-1:5]};
+
   mrj_trk_sync_seccode u_seccode (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -636,12 +748,17 @@ module mrj_trk_sync
       .code_ready_o (code_ready_o),
       .code_i       (code_i),
       .code_rvalid_o(code_rvalid_o),
-      .code_rdata_o (code_rdata_o)
+      .code_rdata_o (code_rdata_o),
+      .chip_req_i   (chip_req),
+      .chip_addr_i  (chip_addr),
+      .match_req_i  (match_req),
+      .match_addr_i (match_addr),
+      .match_gnt_o  (match_gnt),
+      .rdata_o      (code_rdata)
   );
 
   logic unused_record;
-  assign unused_record = ^{record_q.channel, mod_busy, work_q.cfg.sec_slot, work_q.cfg.sec_errors,
-                           work_q.open.hist.spare};
+  assign unused_record = ^{record_q.channel, mod_busy, work_q.open.hist.spare, update_bit_carry[0]};
 
   `MRJ_ASSERT_KNOWN(StepKnown, step_q)
   `MRJ_ASSERT_KNOWN(RecordValidKnown, record_valid_i)
@@ -666,10 +783,16 @@ module mrj_trk_sync
   `MRJ_ASSERT(BinInRange, step_q == S_UPDATE && update_count |-> update_bin < work_q.cfg.bit_len)
   `MRJ_ASSERT(ModIdle, mod_start |-> !mod_busy)
   `MRJ_ASSERT(OutputsDrained, step_q == S_UPDATE |-> !interval_valid_q && !status_valid_q)
+  `MRJ_ASSERT(SearchInTime, step_q == S_IDLE && queue_valid |-> !search_wait)
   `MRJ_COVER(RecordOverrun, record_overrun)
   `MRJ_COVER(StaleRecord, step_q == S_CHECK && check_stale)
   `MRJ_COVER(EpochGap, step_q == S_CHECK && work_q.prev_valid && !check_consecutive)
   `MRJ_COVER(BitSyncApplied, step_q == S_UPDATE && bit_sync_event_q)
+  `MRJ_COVER(SecSyncApplied, step_q == S_UPDATE && sec_sync_event_q)
+  `MRJ_COVER(SecSyncInverted, step_q == S_UPDATE && sec_sync_event_q && work_q.inverted)
+  `MRJ_COVER(SecSyncAfterGap, step_q == S_UPDATE && sec_sync_event_q && !consecutive_q)
+  `MRJ_COVER(SearchNotFound, step_q == S_CHECK && result_open_q && !result_q.found)
+  `MRJ_COVER(WipedNegative, step_q == S_UPDATE && complement_q)
   `MRJ_COVER(DataWord, data_valid_o)
   `MRJ_COVER(StartInFlight, start_take && step_q != S_IDLE && chan_start_i.channel == channel_q)
   `MRJ_COVER(IntervalWait, interval_valid_o && !interval_ready_i)
