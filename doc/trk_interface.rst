@@ -607,9 +607,11 @@ otherwise, and the ``SEC_SYNC`` event is set. When sync was not found the
 window keeps collecting, and the next search starts after W further signs.
 Windows of successive searches do not overlap.
 
-The matcher compares 8 phases a clock. A search of Ns phases takes
-``ceil(Ns / 8) + 16`` cycles, and searches of different channels are queued
-in arrival order.
+The matcher compares 8 phases a clock. A search of Ns phases takes at most
+``ceil(Ns / 8) + 16`` cycles from its turn in the queue, and searches of
+different channels are queued in arrival order. Note that the rule above
+never finds sync when Ns is 1 or 2, or when E + 2 is at least W / 2, because
+the inverted candidate of the best phase is then within E + 2 mismatches.
 
 Bit sync and secondary sync stay in force until the channel is stopped, also
 after a loss of lock.
@@ -1518,8 +1520,10 @@ The e+2 rule holds whenever an epoch lasts at least 20,460 cycles (0.25 ms),
 which every listed signal does (1 ms or more). Shorter code periods can meet
 loop overruns, which are then reported.
 
-The visits of block k must end before block k+1 is complete. If they have not
-(which needs strobes closer than R cycles), the engine sets
+The visits of block k must end before block k+1 is complete, which the
+visit bound guarantees for strobes R cycles apart, and an assertion checks it
+in every test that keeps that rule. If they have not (which needs strobes
+closer than R cycles), the engine sets
 ``IRQ_STATUS.SAMPLE_OVERRUN``, stops every active channel at once with its
 ``STOPPED`` event, and skips the visits whose command has not yet gone out.
 The visits already commanded (at most two) run to their end on samples that
