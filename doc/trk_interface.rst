@@ -610,8 +610,9 @@ Windows of successive searches do not overlap.
 The matcher compares 8 phases a clock. A search of Ns phases takes at most
 ``ceil(Ns / 8) + 16`` cycles from its turn in the queue, and searches of
 different channels are queued in arrival order. Note that the rule above
-never finds sync when Ns is 1 or 2, or when E + 2 is at least W / 2, because
-the inverted candidate of the best phase is then within E + 2 mismatches.
+never finds sync when W is at most E + 2 (so never for Ns of 1 or 2),
+because the inverted candidate of the best phase is then within E + 2
+mismatches.
 
 Bit sync and secondary sync stay in force until the channel is stopped, also
 after a loss of lock.
