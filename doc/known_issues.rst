@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each entry names a missed target, an open weakness or a part not built yet,
-with its reason. One test of the suite is known to fail, the tracking
-engine's ``trk_top_update_offsets`` (below). A failing test stays in the suite, is marked with
+with its reason. The tests known to fail are the tracking engine's, listed
+in its section below. A failing test stays in the suite, is marked with
 ``known_issue`` in its ``tests.yaml`` and is listed here. A proof that does
 not pass yet runs in ``make formal`` from the list ``FORMAL_KNOWN`` and is
 listed here as well.
@@ -144,6 +144,13 @@ Failing tests
        of the channel's own visit command. The correlator takes no loop write
        in a fetch cycle, and in this case no update was offered in one
        either, so the test cannot reach the offset as it stands.
+   * - ``trk_top_overrun``
+     - The sample-buffer overrun needs strobes closer than R cycles, which
+       break the port's rule, so the input unit's ``StrobeSpacing`` and
+       ``BufferOverrun`` checks fail. The same case built without the
+       strobe-rule checks (``trk_top_overrun_fast_strobes``, define
+       ``MRJ_TRK_FAST_STROBES``) passes: ``SAMPLE_OVERRUN`` is set, every
+       channel stops and the restarts equal the model.
 
 Missed targets
 ~~~~~~~~~~~~~~
@@ -195,18 +202,6 @@ Not built yet
        invalid (so Weil starts are refused with ``ERR_TABLE_INVALID``) and
        ``RESIDUE`` reads return 0. The memory-code RAM and its APB path are
        built.
-   * - Secondary-code synchronization
-     - The matcher, the sign-window snapshots, ``SEC_SYNC``, the polarity and
-       the secondary wipe-off are not built. The secondary-code RAM and its
-       APB path are. A channel with a secondary code stays unaligned and
-       passes one-epoch intervals, which the specification requires before
-       secondary sync.
-   * - Top-level tests of BOC, bump-jump (T4), the secondary-code load (T3),
-       B1I, E1C and B1C at the Doppler limits (T2), and channel control
-     - Stop and restart (T5), ``START_LATE``, configuration writes to a
-       running channel, reset in mid-run, data FIFO pops and overflow, the
-       interrupt, APB accesses racing visits and random traffic are not
-       tested at the top level yet.
    * - The mutant share of the tracking corr unit in CI
      - Its rows were run once and are not in ``active_units.txt`` yet,
        because two survived their tests: M47 (the lane pointer after a
@@ -227,9 +222,12 @@ Not built yet
    * - Layout of the tracking builds
      - ``make pnr`` covers the acquisition engine only.
    * - The tracking model's cycle-timed outputs
-     - ``VISIT_MAX``, ``UPDATE_MAX``, wait states, ``irq_o``, event and status
-       registers over time, the overruns, data FIFO overflow and reset in
-       mid-run are not modelled yet.
+     - ``VISIT_MAX``, ``UPDATE_MAX``, wait states, the timing of ``irq_o``,
+       event and status registers over time and the overruns are not
+       modelled. The data FIFO is replayed against each word's window of
+       possible push times, and a reset is modelled as two runs with the RAM
+       contents kept. Where a record overrun drops records, the tests check
+       the records that arrive, not which ones were dropped.
 
 Open weaknesses
 ~~~~~~~~~~~~~~~
@@ -295,6 +293,19 @@ Open weaknesses
        that may be overwritten
      - At most two visits. Their channels are stopped, but a data word from
        such a visit can still be pushed.
+   * - A record waits at the head of the epoch queue while its channel's
+       secondary search is open
+     - It then holds up the records of every channel behind it. The bounds
+       make this unreachable (a search ends within 17,408 cycles, the next
+       record of a channel comes at least a code period later), and the
+       assertion ``SearchInTime`` checks it in every test.
+   * - The data FIFO relies on pushes at least two cycles apart
+     - A push that meets a pop's RAM read waits one cycle in a staging
+       register. Sync pushes at most every other cycle and APB pops are at
+       least two cycles apart, both checked by assertions
+       (``StageNeverOverrun``, ``SetupAfterDone``). No top-level case makes
+       a push meet a pop's read, so the staging path is reached in no
+       committed test.
    * - A 2-bit run tag can wrap
      - Four starts of one channel within about 20,000 cycles could let an old
        item through. The specification states this as a rule for firmware.
