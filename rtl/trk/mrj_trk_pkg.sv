@@ -768,13 +768,59 @@ package mrj_trk_pkg;
     trk_lfsr_state_t     state;
   } trk_seek_result_t;
 
-  // Code state RAM word of a channel. The start writes the start chip and the
-  // code settings, the seek and every visit's write-back the state.
+  // Code settings and state of an LFSR channel in the code state RAM
   typedef struct packed {
-    logic [ChipW-1:0] start_chip;
-    trk_lfsr_code_t   code;
-    trk_lfsr_state_t  state;
-  } trk_lfsr_entry_t;
+    trk_lfsr_code_t  code;
+    trk_lfsr_state_t state;
+  } trk_lfsr_body_t;
+
+  // Code generator, Weil and memory-code sources
+
+  localparam int unsigned StreamChips = 48;
+  localparam int unsigned StreamCountW = 6;
+  localparam int unsigned ChunkChips = 16;
+  localparam int unsigned ChunkLenW = 5;
+  localparam int unsigned StreamAddrW = 12;
+  localparam int unsigned StreamStepsMax = 2;
+  localparam int unsigned ResidueWordW = 16;
+  localparam int unsigned ResidueAddrW = 10;
+  localparam int unsigned InsertChips = 7;
+  localparam logic [InsertChips-1:0] WeilInsert = 7'b0010110;
+  localparam int unsigned CodeBodyW = 241;
+
+  // Settings of a Weil or memory-code channel
+  typedef struct packed {
+    logic                weil;
+    trk_weil_mode_e      weil_mode;
+    logic                weil_table;
+    logic [MemSlotW-1:0] mem_slot;
+    logic [ChipW-1:0]    code_len;
+    logic [ChipW-1:0]    weil_index;
+    logic [ChipW-1:0]    weil_pos;
+  } trk_stream_code_t;
+
+  // One chip stream: the chips read ahead, chip 0 first, and the code chip and
+  // table index of the next read. A Weil code has two streams (index k and
+  // k + w), a memory code uses the first alone.
+  typedef struct packed {
+    logic [StreamChips-1:0]  chips;
+    logic [StreamCountW-1:0] count;
+    logic [ChipW-1:0]        chip;
+    logic [ChipW-1:0]        index;
+  } trk_stream_state_t;
+
+  typedef struct packed {
+    trk_stream_code_t        code;
+    trk_stream_state_t [1:0] streams;
+  } trk_stream_body_t;
+
+  // Code state RAM word of a channel. The start writes the start chip and the
+  // settings, the seek and every visit's write-back the state.
+  typedef struct packed {
+    logic                 stream;
+    logic [ChipW-1:0]     start_chip;
+    logic [CodeBodyW-1:0] body;
+  } trk_code_entry_t;
 
   // Epoch processing
 

@@ -1,10 +1,11 @@
 // Code generator of the tracking engine
 //
-// Every channel keeps its LFSR code settings and its code state between visits
-// in one code state RAM. A start writes the settings and queues the channel's
+// Every channel keeps its code settings and its code state between visits in
+// one code state RAM. A start writes the settings and queues the channel's
 // seek, and the seeks run one at a time and write the state of the first visit.
-// For a visit we read the state at seq's fetch, prime the window advance with
-// it, and write the advanced state back at seq's write-back strobe.
+// For a visit we read the state at seq's fetch, prime either the LFSR window
+// advance or the two chip streams of a Weil or memory code with it, and write
+// the advanced state back at seq's write-back strobe.
 
 `include "mrj_assert.svh"
 
@@ -40,12 +41,17 @@ module mrj_trk_codegen
     output trk_table_status_t [ResidueTables-1:0]              table_status_o
 );
 
-  localparam int unsigned EntryW = $bits(trk_lfsr_entry_t);
+  localparam int unsigned EntryW = $bits(trk_code_entry_t);
+  localparam int unsigned LfsrW = $bits(trk_lfsr_body_t);
+  localparam int unsigned StreamW = $bits(trk_stream_body_t);
+  localparam int unsigned StreamStateW = $bits(trk_stream_state_t) * 2;
   localparam int unsigned SliceW = 64;
   localparam int unsigned Slices = (EntryW + SliceW - 1) / SliceW;
   localparam int unsigned RamW = Slices * SliceW;
   localparam int unsigned VisitsInFlight = 2;
   localparam int unsigned VisitCountW = $clog2(VisitsInFlight + 1);
+
+  `MRJ_STATIC_ASSERT(EntryFillsRam, EntryW == RamW)
 
   typedef enum logic [2:0] {
     SEEK_IDLE,
@@ -71,12 +77,16 @@ module mrj_trk_codegen
   logic ram_req;
   logic ram_we;
   logic [ChannelW-1:0] ram_addr;
-  trk_lfsr_entry_t ram_wdata, ram_mask, ram_rdata;
+  trk_code_entry_t ram_wdata, ram_mask, ram_rdata;
   logic [RamW-1:0] ram_wide_wdata, ram_wide_mask, ram_wide_rdata;
+  trk_lfsr_code_t   ram_lfsr_code;
+  trk_stream_code_t ram_stream_code;
 
-  assign ram_wide_wdata = RamW'(ram_wdata);
-  assign ram_wide_mask  = RamW'(ram_mask);
-  assign ram_rdata      = trk_lfsr_entry_t'(ram_wide_rdata[EntryW-1:0]);
+  assign ram_wide_wdata  = RamW'(ram_wdata);
+  assign ram_wide_mask   = RamW'(ram_mask);
+  assign ram_rdata       = trk_code_entry_t'(ram_wide_rdata[EntryW-1:0]);
+  assign ram_lfsr_code   = ram_rdata.body[LfsrW-1:$bits(trk_lfsr_state_t)];
+  assign ram_stream_code = ram_rdata.body[StreamW-1:StreamStateW];
 
   for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
     mrj_ram_sp_mask #(
@@ -108,6 +118,13 @@ module mrj_trk_codegen
   logic seek_result_valid;
   logic seek_result_ready;
   trk_seek_result_t seek_result;
+  logic seek_weil_q;
+  logic seek_table_q;
+  logic [ChipW-1:0] seek_prime_q;
+  logic [1:0] direct_req;
+  logic [1:0][StreamAddrW-1:0] direct_addr;
+  logic [1:0] direct_gnt;
+  logic [ResidueWordW-1:0] direct_rdata;
 
   // Who uses the RAM this cycle. The two visit strobes come first and never
   // wait, then the seek's write, the start and the seek's read.
@@ -124,6 +141,36 @@ module mrj_trk_codegen
   assign seek_read          = seek_state_q == SEEK_READ && !visit_access && !start_take;
 
   trk_lfsr_state_t writeback_state;
+  trk_stream_state_t [1:0] writeback_streams_q;
+  logic writeback_stream_q;
+  logic seek_stream_q;
+  trk_stream_state_t [1:0] direct_result;
+  logic start_stream;
+  trk_lfsr_body_t start_lfsr;
+  trk_stream_body_t start_code;
+
+  // The state is the low part of either body, below the settings
+  assign start_stream = chan_start_i.cfg.code_src != TRK_CODE_LFSR;
+  assign start_lfsr = '{
+          code: '{
+              code_len: chan_start_i.cfg.code_len,
+              a: chan_start_i.cfg.lfsr_a,
+              b: chan_start_i.cfg.lfsr_b
+          },
+          state: '0
+      };
+  assign start_code = '{
+          code: '{
+              weil: chan_start_i.cfg.code_src == TRK_CODE_WEIL,
+              weil_mode: chan_start_i.cfg.weil_mode,
+              weil_table: chan_start_i.cfg.weil_table,
+              mem_slot: chan_start_i.cfg.mem_slot,
+              code_len: chan_start_i.cfg.code_len,
+              weil_index: chan_start_i.cfg.weil_index,
+              weil_pos: chan_start_i.cfg.weil_pos
+          },
+          streams: '0
+      };
 
   always_comb begin
     ram_req   = 1'b0;
@@ -135,31 +182,35 @@ module mrj_trk_codegen
       ram_req  = 1'b1;
       ram_addr = access_i.fetch_channel;
     end else if (access_i.write) begin
-      ram_req         = 1'b1;
-      ram_we          = 1'b1;
-      ram_addr        = access_i.write_channel;
-      ram_wdata.state = writeback_state;
-      ram_mask.state  = {$bits(trk_lfsr_state_t) {writeback_keep}};
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = access_i.write_channel;
+      if (writeback_stream_q) begin
+        ram_wdata.body[StreamStateW-1:0] = writeback_streams_q;
+        ram_mask.body[StreamStateW-1:0]  = {StreamStateW{writeback_keep}};
+      end else begin
+        ram_wdata.body[$bits(trk_lfsr_state_t)-1:0] = writeback_state;
+        ram_mask.body[$bits(trk_lfsr_state_t)-1:0]  = {$bits(trk_lfsr_state_t) {writeback_keep}};
+      end
     end else if (seek_write) begin
-      ram_req         = 1'b1;
-      ram_we          = 1'b1;
-      ram_addr        = seek_channel_q;
-      ram_wdata.state = seek_result.state;
-      ram_mask.state  = '1;
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = seek_channel_q;
+      if (seek_stream_q) begin
+        ram_wdata.body[StreamStateW-1:0] = direct_result;
+        ram_mask.body[StreamStateW-1:0]  = '1;
+      end else begin
+        ram_wdata.body[$bits(trk_lfsr_state_t)-1:0] = seek_result.state;
+        ram_mask.body[$bits(trk_lfsr_state_t)-1:0]  = '1;
+      end
     end else if (start_take) begin
-      ram_req = 1'b1;
-      ram_we = 1'b1;
-      ram_addr = chan_start_i.channel;
-      ram_wdata = '{
-          start_chip: chan_start_i.cfg.start_chip,
-          code: '{
-              code_len: chan_start_i.cfg.code_len,
-              a: chan_start_i.cfg.lfsr_a,
-              b: chan_start_i.cfg.lfsr_b
-          },
-          state: '0
-      };
-      ram_mask = '{start_chip: '1, code: '1, state: '0};
+      ram_req              = 1'b1;
+      ram_we               = 1'b1;
+      ram_addr             = chan_start_i.channel;
+      ram_wdata.stream     = start_stream;
+      ram_wdata.start_chip = chan_start_i.cfg.start_chip;
+      ram_wdata.body       = start_stream ? CodeBodyW'(start_code) : CodeBodyW'(start_lfsr);
+      ram_mask             = '1;
     end else if (seek_read) begin
       ram_req  = 1'b1;
       ram_addr = seek_channel_q;
@@ -209,14 +260,14 @@ module mrj_trk_codegen
   logic done_valid_q;
 
   assign queue_pop = seek_state_q == SEEK_IDLE && !queue_empty && !start_take;
-  assign seek_req_valid = seek_state_q == SEEK_REQUEST;
+  assign seek_req_valid = seek_state_q == SEEK_REQUEST && !ram_rdata.stream;
   assign seek_current = seek_tag_q == start_tag_q[seek_channel_q];
   assign seek_seen = seek_tag_q == tags_i[seek_channel_q];
 
   assign seek_req = '{
           channel: seek_channel_q,
           tag: seek_tag_q,
-          code: ram_rdata.code,
+          code: ram_lfsr_code,
           start_chip: ram_rdata.start_chip
       };
 
@@ -278,7 +329,21 @@ module mrj_trk_codegen
     if (seek_read) begin
       seek_tag_q <= start_tag_q[seek_channel_q];
     end
+    if (seek_state_q == SEEK_REQUEST) begin
+      seek_stream_q <= ram_rdata.stream;
+      seek_weil_q   <= ram_stream_code.weil;
+      seek_table_q  <= ram_stream_code.weil_table;
+      seek_prime_q  <= table_status_o[ram_stream_code.weil_table].prime;
+    end
   end
+
+  logic lfsr_result_valid;
+  logic direct_req_valid;
+  logic direct_req_ready;
+  logic direct_result_valid;
+
+  assign direct_req_valid  = seek_state_q == SEEK_REQUEST && ram_rdata.stream;
+  assign seek_result_valid = seek_stream_q ? direct_result_valid : lfsr_result_valid;
 
   mrj_trk_codegen_seek u_seek (
       .clk_i         (clk_i),
@@ -287,9 +352,26 @@ module mrj_trk_codegen
       .req_ready_o   (seek_req_ready),
       .req_i         (seek_req),
       .abort_i       (1'b0),
-      .result_valid_o(seek_result_valid),
-      .result_ready_i(seek_result_ready),
+      .result_valid_o(lfsr_result_valid),
+      .result_ready_i(seek_result_ready && !seek_stream_q),
       .result_o      (seek_result)
+  );
+
+  mrj_trk_codegen_direct u_direct (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (direct_req_valid),
+      .req_ready_o   (direct_req_ready),
+      .code_i        (ram_stream_code),
+      .start_chip_i  (ram_rdata.start_chip),
+      .prime_i       (seek_prime_q),
+      .result_valid_o(direct_result_valid),
+      .result_ready_i(seek_result_ready && seek_stream_q),
+      .result_o      (direct_result),
+      .req_o         (direct_req),
+      .addr_o        (direct_addr),
+      .gnt_i         (direct_gnt),
+      .rdata_i       (direct_rdata)
   );
 
   // Seq only counts a seek done once its tag has reached tags_i, so the
@@ -337,8 +419,10 @@ module mrj_trk_codegen
   logic fetched_q;
   logic load;
   logic primed_q;
-  trk_lfsr_state_t fetched_state_q;
-  trk_lfsr_code_t fetched_code_q;
+  logic fetched_stream_q;
+  logic [StreamW-1:0] fetched_body_q;
+  trk_lfsr_body_t fetched_lfsr;
+  trk_stream_body_t fetched_code;
 
   assign load = fetched_q && !primed_q;
 
@@ -364,14 +448,19 @@ module mrj_trk_codegen
 
   always_ff @(posedge clk_i) begin
     if (fetch_q) begin
-      fetched_state_q <= ram_rdata.state;
-      fetched_code_q  <= ram_rdata.code;
+      fetched_stream_q <= ram_rdata.stream;
+      fetched_body_q   <= ram_rdata.body[StreamW-1:0];
     end
   end
 
-  // Window advance
+  assign fetched_lfsr = trk_lfsr_body_t'(fetched_body_q[LfsrW-1:0]);
+  assign fetched_code = trk_stream_body_t'(fetched_body_q);
+
+  // LFSR window advance, which stands still during Weil and memory-code visits
+  logic active_stream_q;
   logic writeback_valid;
   logic writeback_ready_q;
+  trk_chip_window_t lfsr_window;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -387,42 +476,226 @@ module mrj_trk_codegen
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .load_i       (load),
-      .load_state_i (fetched_state_q),
-      .load_code_i  (fetched_code_q),
+      .load_state_i (fetched_lfsr.state),
+      .load_code_i  (fetched_lfsr.code),
       .start_i      (start_i),
-      .step_valid_i (step_valid_i),
+      .step_valid_i (step_valid_i && !active_stream_q),
       .step_i       (step_i),
       .end_i        (end_i),
-      .window_o     (window_o),
+      .window_o     (lfsr_window),
       .state_valid_o(writeback_valid),
       .state_o      (writeback_state)
   );
 
-  // Memory codes and residue reads
+  // Weil and memory-code streams. The primed entry waits here like the LFSR
+  // one, and the active streams fill only between a visit's first and last
+  // clock.
+  logic primed_stream_q;
+  trk_stream_body_t primed_code_q;
+  logic running_q;
+  trk_stream_code_t active_code_q;
+  logic stream_load;
+  trk_stream_body_t stream_load_body;
+  logic [ChipStepW-1:0] stream_step;
+  logic [1:0] active_req;
+  logic [1:0][StreamAddrW-1:0] active_addr;
+  logic [1:0] active_gnt;
+  logic [ResidueWordW-1:0] active_rdata;
+  logic [1:0][StreamChips-1:0] active_chips;
+  trk_stream_state_t [1:0] active_state;
+  logic [1:0] unused_full;
+  trk_chip_window_t stream_window;
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      primed_stream_q <= fetched_stream_q;
+      primed_code_q   <= fetched_code;
+    end
+  end
+
+  assign stream_load      = start_i && (load ? fetched_stream_q : primed_stream_q);
+  assign stream_load_body = load ? fetched_code : primed_code_q;
+  assign stream_step      = running_q && step_valid_i ? step_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_stream_q <= 1'b0;
+      running_q       <= 1'b0;
+    end else begin
+      if (start_i) begin
+        active_stream_q <= load ? fetched_stream_q : primed_stream_q;
+        running_q       <= load ? fetched_stream_q : primed_stream_q;
+      end else if (end_i) begin
+        running_q <= 1'b0;
+      end
+    end
+  end
+
+  // The prime cannot change while a channel uses its table
+  logic [ChipW-1:0] active_prime_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stream_load) begin
+      active_code_q  <= stream_load_body.code;
+      active_prime_q <= table_status_o[stream_load_body.code.weil_table].prime;
+    end
+  end
+
+  for (genvar stream = 0; stream < 2; stream++) begin : g_stream
+    mrj_trk_codegen_stream #(
+        .Second(stream == 1)
+    ) u_stream (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .code_i      (active_code_q),
+        .prime_i     (active_prime_q),
+        .load_i      (stream_load),
+        .load_state_i(stream_load_body.streams[stream]),
+        .fill_i      (running_q && (stream == 0 || active_code_q.weil)),
+        .window_i    (running_q && (stream == 0 || active_code_q.weil)),
+        .step_i      (stream == 0 || active_code_q.weil ? stream_step : '0),
+        .req_o       (active_req[stream]),
+        .addr_o      (active_addr[stream]),
+        .gnt_i       (active_gnt[stream]),
+        .rdata_i     (active_rdata),
+        .chips_o     (active_chips[stream]),
+        .full_o      (unused_full[stream]),
+        .state_o     (active_state[stream])
+    );
+  end
+
+  assign stream_window = active_chips[0][WindowChips-1:0] ^ active_chips[1][WindowChips-1:0];
+  assign window_o      = active_stream_q ? stream_window : lfsr_window;
+
+  always_ff @(posedge clk_i) begin
+    if (end_i) begin
+      writeback_stream_q  <= active_stream_q;
+      writeback_streams_q <= active_state;
+    end
+  end
+
+  // Reads of the code RAMs. The active streams come first, then the seek,
+  // and APB takes what is left.
+  logic [1:0] active_table;
+  logic [1:0] direct_table;
+  logic memory_req;
+  logic [StreamAddrW-1:0] memory_addr;
+  logic memory_gnt;
+  logic [ResidueWordW-1:0] memory_rdata;
+  logic [ResidueTables-1:0] table_req;
+  logic [ResidueTables-1:0][ResidueAddrW-1:0] table_addr;
+  logic [ResidueTables-1:0] table_gnt;
+  logic [ResidueTables-1:0][ResidueWordW-1:0] table_rdata;
+  logic [3:0] reader_req;
+  logic [3:0][StreamAddrW-1:0] reader_addr;
+  logic [3:0][1:0] reader_target;
+  logic [3:0] reader_gnt;
+
+  // Target of each reader: 0 the memory-code RAM, 1 and 2 the tables
+  assign active_table = active_code_q.weil ? 2'd1 + 2'(active_code_q.weil_table) : 2'd0;
+  assign direct_table = seek_weil_q ? 2'd1 + 2'(seek_table_q) : 2'd0;
+
+  assign reader_req    = {direct_req, active_req};
+  assign reader_addr   = {direct_addr, active_addr};
+  assign reader_target = {direct_table, direct_table, active_table, active_table};
+
+  logic [3:0] reader_won;
+
+  always_comb begin
+    logic [3:0] taken;
+
+    taken       = '0;
+    reader_won  = '0;
+    memory_req  = 1'b0;
+    memory_addr = '0;
+    table_req   = '0;
+    table_addr  = '0;
+    for (int reader = 0; reader < 4; reader++) begin
+      if (reader_req[reader] && !taken[reader_target[reader]]) begin
+        taken[reader_target[reader]] = 1'b1;
+        reader_won[reader] = 1'b1;
+        if (reader_target[reader] == 2'd0) begin
+          memory_req  = 1'b1;
+          memory_addr = reader_addr[reader];
+        end else begin
+          table_req[reader_target[reader]-1]  = 1'b1;
+          table_addr[reader_target[reader]-1] = ResidueAddrW'(reader_addr[reader]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int reader = 0; reader < 4; reader++) begin
+      unique case (reader_target[reader])
+        2'd0:    reader_gnt[reader] = reader_won[reader] && memory_gnt;
+        2'd1:    reader_gnt[reader] = reader_won[reader] && table_gnt[0];
+        default: reader_gnt[reader] = reader_won[reader] && table_gnt[1];
+      endcase
+    end
+  end
+
+  assign active_gnt   = reader_gnt[1:0];
+  assign direct_gnt   = reader_gnt[3:2];
+  assign active_rdata = active_code_q.weil ? table_rdata[active_code_q.weil_table] : memory_rdata;
+  assign direct_rdata = seek_weil_q ? table_rdata[seek_table_q] : memory_rdata;
+
+  // Code accesses over APB, split by space
+  logic memory_valid;
+  logic memory_ready;
+  logic memory_rvalid;
+  logic [ApbDataW-1:0] memory_rdata_apb;
+  logic residue_valid;
+  logic residue_ready;
+  logic residue_rvalid;
+  logic [ApbDataW-1:0] residue_rdata;
+  logic residue_space;
+
+  assign residue_space = code_valid_i && code_i.space == CODE_SPACE_RESIDUE;
+  assign memory_valid  = code_valid_i && !residue_space;
+  assign residue_valid = residue_space;
+  assign code_ready_o  = residue_space ? residue_ready : memory_ready;
+  assign code_rvalid_o = memory_rvalid || residue_rvalid;
+  assign code_rdata_o  = residue_rvalid ? residue_rdata : memory_rdata_apb;
+
   mrj_trk_codegen_memory u_memory (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .code_valid_i (code_valid_i),
-      .code_ready_o (code_ready_o),
-      .code_i       (code_i),
-      .code_rvalid_o(code_rvalid_o),
-      .code_rdata_o (code_rdata_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stream_req_i  (memory_req),
+      .stream_addr_i (memory_addr),
+      .stream_gnt_o  (memory_gnt),
+      .stream_rdata_o(memory_rdata),
+      .code_valid_i  (memory_valid),
+      .code_ready_o  (memory_ready),
+      .code_i        (code_i),
+      .code_rvalid_o (memory_rvalid),
+      .code_rdata_o  (memory_rdata_apb)
   );
 
-  // Table builds are taken and have no effect yet, so both tables stay invalid
-  assign table_build_ready_o = run_q;
-  assign table_status_o      = '0;
+  mrj_trk_codegen_tables u_tables (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .build_valid_i(table_build_valid_i),
+      .build_ready_o(table_build_ready_o),
+      .build_i      (table_build_i),
+      .status_o     (table_status_o),
+      .read_req_i   (table_req),
+      .read_addr_i  (table_addr),
+      .read_gnt_o   (table_gnt),
+      .rdata_o      (table_rdata),
+      .code_valid_i (residue_valid),
+      .code_ready_o (residue_ready),
+      .code_i       (code_i),
+      .code_rvalid_o(residue_rvalid),
+      .code_rdata_o (residue_rdata)
+  );
 
   // Fields that other units use
-  logic unused_build;
   logic unused_start;
   logic unused_visit;
-  logic [RamW-EntryW-1:0] unused_pad;
 
-  assign unused_build = ^table_build_i;
   assign unused_start = ^chan_start_i.cfg;
   assign unused_visit = ^{visit_i.first, visit_i.first_sample, visit_i.tic, visit_i.last};
-  assign unused_pad   = ram_wide_rdata[RamW-1:EntryW];
 
   // Assertions
   `MRJ_ASSERT_KNOWN(ValidKnown, {chan_start_valid_i, visit_valid_i, start_i, end_i,
@@ -448,10 +721,11 @@ module mrj_trk_codegen
   `MRJ_ASSERT(StartPrimed, start_i |-> primed_q || load)
   `MRJ_ASSERT(QueueRoom, queue_push |-> !queue_full)
   `MRJ_ASSERT(SeekTaken, seek_req_valid |-> seek_req_ready)
+  `MRJ_ASSERT(DirectTaken, direct_req_valid |-> direct_req_ready)
   `MRJ_ASSERT(ResultInRun, seek_result_valid |-> seek_state_q inside {SEEK_RUN, SEEK_WRITE})
   `MRJ_ASSERT(
       ResultOfSeek,
-      seek_result_valid |-> seek_result.channel == seek_channel_q && seek_result.tag == seek_tag_q)
+      lfsr_result_valid |-> seek_result.channel == seek_channel_q && seek_result.tag == seek_tag_q)
   `MRJ_COVER(RestartWhileQueued, start_take && queued_q[chan_start_i.channel])
   `MRJ_COVER(SeekDropped, seek_state_q == SEEK_RUN && seek_result_valid && !seek_current)
   `MRJ_COVER(ReportWaits, seek_state_q == SEEK_REPORT && seek_current && !seek_seen)
@@ -459,5 +733,9 @@ module mrj_trk_codegen
   `MRJ_COVER(StartHeld, chan_start_valid_i && !chan_start_ready_o)
   `MRJ_COVER(FetchBeforeStart, fetch_q && primed_q)
   `MRJ_COVER(LoadAtStart, load && start_i)
+  `MRJ_ASSERT(OneAccessBoth, !(memory_rvalid && residue_rvalid))
+  `MRJ_ASSERT(StreamStep, running_q && step_valid_i |-> step_i <= ChipStepW'(StreamStepsMax))
+  `MRJ_COVER(StreamVisit, start_i && stream_load)
+  `MRJ_COVER(SeekWaitsForVisit, |(direct_req & ~direct_gnt))
 
 endmodule

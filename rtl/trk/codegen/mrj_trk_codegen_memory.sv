@@ -1,22 +1,26 @@
-// Memory-code RAM and the APB accesses to the code spaces
+// Memory-code RAM, shared by the chip streams and APB
 //
 // The 16 memory-code slots sit in one RAM of 64-bit rows, two APB words a
-// row. Nothing else reads the RAM yet, so every access is taken at once and
-// read data returns two cycles later. Residue reads return 0 until the table
-// builders exist.
+// row. A stream read takes the RAM first and gets its 16 chips two cycles
+// later. An APB access is held in a register until a cycle without a stream
+// read, and its read data returns two cycles after that.
 
 `include "mrj_assert.svh"
 
 module mrj_trk_codegen_memory
   import mrj_trk_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            code_valid_i,
-    output logic                            code_ready_o,
-    input  trk_code_access_t                code_i,
-    output logic                            code_rvalid_o,
-    output logic             [ApbDataW-1:0] code_rdata_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                stream_req_i,
+    input  logic             [ StreamAddrW-1:0] stream_addr_i,
+    output logic                                stream_gnt_o,
+    output logic             [ResidueWordW-1:0] stream_rdata_o,
+    input  logic                                code_valid_i,
+    output logic                                code_ready_o,
+    input  trk_code_access_t                    code_i,
+    output logic                                code_rvalid_o,
+    output logic             [    ApbDataW-1:0] code_rdata_o
 );
 
   localparam int unsigned RowW = 2 * ApbDataW;
@@ -37,22 +41,43 @@ module mrj_trk_codegen_memory
     end
   end
 
-  assign code_ready_o = run_q;
+  // APB access held until the RAM is free. The ready then comes from a
+  // register and not from this cycle's stream reads, which arrive late.
+  logic held_q;
+  logic take;
+  logic apb_access;
+  trk_code_access_t access_q;
+
+  assign code_ready_o = run_q && !held_q;
+  assign take         = code_valid_i && code_ready_o;
+  assign apb_access   = held_q && !stream_req_i;
+  assign stream_gnt_o = stream_req_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else if (take) begin
+      held_q <= 1'b1;
+    end else if (apb_access) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      access_q <= code_i;
+    end
+  end
 
   // Access to the RAM
-  logic take;
-  logic mem_access;
   logic [RowW-1:0] row_mask;
   logic [ApbDataW-1:0] word_mask;
 
-  assign take       = code_valid_i && code_ready_o;
-  assign mem_access = take && code_i.space == CODE_SPACE_MEM;
-
   for (genvar byte_index = 0; byte_index < WordBytes; byte_index++) begin : g_mask
-    assign word_mask[byte_index*ByteW+:ByteW] = {ByteW{code_i.strb[byte_index]}};
+    assign word_mask[byte_index*ByteW+:ByteW] = {ByteW{access_q.strb[byte_index]}};
   end
 
-  assign row_mask = code_i.index[0] ? {word_mask, ApbDataW'(0)} : {ApbDataW'(0), word_mask};
+  assign row_mask = access_q.index[0] ? {word_mask, ApbDataW'(0)} : {ApbDataW'(0), word_mask};
 
   logic [RowW-1:0] ram_rdata;
 
@@ -62,59 +87,71 @@ module mrj_trk_codegen_memory
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (mem_access),
-      .we_i   (code_i.write),
-      .addr_i (code_i.index[CodeIndexW-1:1]),
-      .wdata_i({2{code_i.wdata}}),
+      .req_i  (apb_access || stream_req_i),
+      .we_i   (!stream_req_i && access_q.write),
+      .addr_i (stream_req_i ? stream_addr_i[StreamAddrW-1:2] : access_q.index[CodeIndexW-1:1]),
+      .wdata_i({2{access_q.wdata}}),
       .bmask_i(row_mask),
       .rdata_o(ram_rdata)
   );
 
   // Read return
+  localparam int unsigned Quarters = RowW / ResidueWordW;
+  localparam int unsigned QuarterW = $clog2(Quarters);
+
   logic read_q;
-  logic read_mem_q;
+  logic stream_read_q;
   logic read_high_q;
   logic rvalid_q;
-  logic zero_q;
   logic high_q;
+  logic [QuarterW-1:0] quarter_q;
+  logic [QuarterW-1:0] stream_quarter_q;
   logic [RowW-1:0] row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q   <= 1'b0;
-      rvalid_q <= 1'b0;
+      read_q        <= 1'b0;
+      stream_read_q <= 1'b0;
+      rvalid_q      <= 1'b0;
     end else begin
-      read_q   <= take && !code_i.write;
-      rvalid_q <= read_q;
+      read_q        <= apb_access && !access_q.write;
+      stream_read_q <= stream_req_i;
+      rvalid_q      <= read_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take) begin
-      read_mem_q  <= code_i.space == CODE_SPACE_MEM;
-      read_high_q <= code_i.index[0];
+    if (apb_access) begin
+      read_high_q <= access_q.index[0];
+    end
+    if (stream_req_i) begin
+      quarter_q <= stream_addr_i[QuarterW-1:0];
     end
     if (read_q) begin
-      zero_q <= !read_mem_q;
       high_q <= read_high_q;
-      if (read_mem_q) begin
-        row_q <= ram_rdata;
-      end
+    end
+    if (stream_read_q) begin
+      stream_quarter_q <= quarter_q;
+    end
+    if (read_q || stream_read_q) begin
+      row_q <= ram_rdata;
     end
   end
 
-  assign code_rvalid_o = rvalid_q;
-  assign code_rdata_o  = zero_q ? '0 : (high_q ? row_q[RowW-1:ApbDataW] : row_q[ApbDataW-1:0]);
+  assign code_rvalid_o  = rvalid_q;
+  assign code_rdata_o   = high_q ? row_q[RowW-1:ApbDataW] : row_q[ApbDataW-1:0];
+  assign stream_rdata_o = row_q[stream_quarter_q*ResidueWordW+:ResidueWordW];
 
   // Assertions
   `MRJ_ASSERT_KNOWN(ValidKnown, {code_valid_i, code_ready_o, code_rvalid_o})
   `MRJ_ASSERT_KNOWN(AccessKnown, code_valid_i ? code_i : '0)
   // No check that read data is known: the RAM is not reset, and a word never
   // written whole reads back unknown
-  `MRJ_ASSERT(NotSecondary, code_valid_i |-> code_i.space != CODE_SPACE_SEC)
-  `MRJ_ASSERT(ResidueReadOnly, code_valid_i && code_i.space == CODE_SPACE_RESIDUE |-> !code_i.write)
-  `MRJ_COVER(MemoryRead, take && !code_i.write && code_i.space == CODE_SPACE_MEM)
-  `MRJ_COVER(MemoryWrite, take && code_i.write && code_i.space == CODE_SPACE_MEM)
-  `MRJ_COVER(ResidueRead, take && code_i.space == CODE_SPACE_RESIDUE)
+  `MRJ_ASSERT_KNOWN(StreamKnown, stream_req_i)
+  `MRJ_ASSERT(MemorySpace, code_valid_i |-> code_i.space == CODE_SPACE_MEM)
+  `MRJ_ASSERT(HeldSpace, held_q |-> access_q.space == CODE_SPACE_MEM)
+  `MRJ_COVER(MemoryRead, apb_access && !access_q.write)
+  `MRJ_COVER(MemoryWrite, apb_access && access_q.write)
+  `MRJ_COVER(AccessWaits, held_q && stream_req_i)
 
 endmodule
