@@ -23,10 +23,13 @@ class Satellite:
     secondary: Optional[np.ndarray] = None
     boc: bool = False
     cn0: Optional[float] = None
+    carrier_hz: float = L1_HZ
+    offset_hz: float = 0.0
 
     def position(self, t):
         """Code position in chips since chip 0 of period 0 at time t in seconds."""
-        return self.code_phase + self.chip_rate * (t + (self.doppler * t + 0.5 * self.doppler_rate * t * t) / L1_HZ)
+        return self.code_phase + self.chip_rate * (
+            t + (self.doppler * t + 0.5 * self.doppler_rate * t * t) / self.carrier_hz)
 
     def period(self, t):
         return np.floor(self.position(t) / self.chips.size).astype(np.int64)
@@ -54,7 +57,8 @@ def make_samples(count, fs_hz, satellites, seed=0, noise=True):
         if sat.secondary is not None:
             secondary = np.asarray(sat.secondary)
             code = code * (1.0 - 2.0 * secondary[period % secondary.size])
-        phase = sat.carrier_phase + sat.doppler * t + 0.5 * sat.doppler_rate * t * t
+        # The offset moves the carrier only, as a front end does for a GLONASS FDMA channel
+        phase = sat.carrier_phase + (sat.offset_hz + sat.doppler) * t + 0.5 * sat.doppler_rate * t * t
         if sat.cn0 is None:
             amplitude = 1e3
         else:
