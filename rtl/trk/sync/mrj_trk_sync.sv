@@ -431,7 +431,7 @@ module mrj_trk_sync
 
     unique case (step_q)
       S_IDLE: begin
-        if (queue_valid) begin
+        if (queue_pop) begin
           step_d = S_READ;
         end
       end
