@@ -41,11 +41,23 @@ FORMAL_RUNS := \
 	be_bound:reader_total \
 	be_bound:reader_cover \
 	be_bound:noncoh \
-	be_bound:fft
+	be_bound:fft \
+	trk_visit:order \
+	trk_visit:order_cover \
+	trk_visit:bound_cover \
+	trk_record:order \
+	trk_record:stale \
+	trk_record:drop \
+	trk_record:cover \
+	trk_pending:prove \
+	trk_pending:cover \
+	trk_interval:prove \
+	trk_interval:cover
 
 # Tasks that do not pass yet. They run and are reported, but do not fail the
 # target, and each one is listed in doc/known_issues.rst.
-FORMAL_KNOWN :=
+FORMAL_KNOWN := \
+	trk_visit:bound
 
 FORMAL_JOBS ?= $(shell nproc)
 

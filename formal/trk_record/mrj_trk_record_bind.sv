@@ -1,0 +1,32 @@
+// Record checks on every sync instance
+
+bind mrj_trk_sync mrj_trk_record_watch u_record_watch (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .record_valid_i  (record_valid_i),
+    .record_ready_i  (record_ready_o),
+    .record_i        (record_i),
+    .start_valid_i   (chan_start_valid_i),
+    .start_ready_i   (chan_start_ready_o),
+    .start_i         (chan_start_i),
+    .interval_valid_i(interval_valid_o),
+    .interval_i      (interval_o),
+    .data_valid_i    (data_valid_o),
+    .data_i          (data_o),
+    .status_valid_i  (status_valid_o),
+    .status_ready_i  (status_ready_i),
+    .status_i        (status_o),
+    .read_i          (step_q == S_READ),
+    .check_i         (step_q == S_CHECK),
+    .leave_i         (step_q == S_SEND && step_d == S_IDLE),
+    .busy_i          (step_q != S_IDLE && step_q != S_READ),
+    .sending_i       (step_q == S_WRITE || step_q == S_SEND),
+    .channel_i       (channel_q),
+    .work_record_i   (record_q),
+    .state_write_i   (step_q == S_WRITE && state_req),
+    .state_channel_i (state_addr),
+    .pending_i       (pending_q),
+    .queue_count_i   (u_queue.count_q),
+    .queue_pop_i     (queue_pop),
+    .queue_channel_i (queue_channel)
+);

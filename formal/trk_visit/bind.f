@@ -1,0 +1,3 @@
++incdir+formal
+formal/trk_visit/mrj_trk_visit_checks.sv
+formal/trk_visit/mrj_trk_visit_bind.sv
