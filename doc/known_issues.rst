@@ -144,6 +144,10 @@ Failing tests
        of the channel's own visit command. The correlator takes no loop write
        in a fetch cycle, and in this case no update was offered in one
        either, so the test cannot reach the offset as it stands.
+   * - ``trk_codegen_tiny``
+     - A Weil table of prime 3 or 5 gives chip chunks too short for 2 chips a
+       clock, so the window checks of the code generator fail. Primes from 7
+       up pass, and every listed signal uses a prime above 10,000.
    * - ``trk_top_overrun``
      - The sample-buffer overrun needs strobes closer than R cycles, which
        break the port's rule, so the input unit's ``StrobeSpacing`` and
@@ -196,12 +200,6 @@ Not built yet
 
    * - Item
      - Reason
-   * - Weil and memory-code windows, and the residue-table builders
-     - The code generator makes every window from the channel's LFSR
-       fields. Table builds are taken with no effect, both tables stay
-       invalid (so Weil starts are refused with ``ERR_TABLE_INVALID``) and
-       ``RESIDUE`` reads return 0. The memory-code RAM and its APB path are
-       built.
    * - The mutant share of the tracking corr unit in CI
      - Its rows were run once and are not in ``active_units.txt`` yet,
        because two survived their tests: M47 (the lane pointer after a
@@ -217,8 +215,20 @@ Not built yet
        ``trk_top_code_rams`` kills it. The runner no longer runs eqy for
        tracking rows. The acquisition row M31 was checked by reading as well:
        it only changes a reduction of unused bits.
-   * - Formal proofs of the tracking engine
-     - None written yet.
+   * - The bound on a block's visits is not proved (``trk_visit:bound``)
+     - The property-directed engine did not decide it within 600 s, so the
+       task runs from ``FORMAL_KNOWN``, stopped after 120 s. An induction needs invariants on how
+       long the start-sample reads after a boundary hold back the first
+       visit, and an assumption on the spacing of starts that no assertion
+       states yet. With starts in consecutive cycles (faster than ctrl
+       issues them) a cover reached the first visit command 8 cycles after
+       the boundary instead of 2. The bound is measured in every top-level
+       test.
+   * - The tracking proofs do not cover the e+2 timing of an update
+     - ``trk_pending`` proves that every cut sees exactly the pending entry
+       the loop writes left, once, but not that it is the cut of the
+       update's target epoch. The top-level tests compare every update's
+       cut with the model.
    * - Layout of the tracking builds
      - ``make pnr`` covers the acquisition engine only.
    * - The tracking model's cycle-timed outputs

@@ -6,6 +6,8 @@ bound_cover cover_t bound_t
 
 [options]
 timeout 600
+# Not decided in 600 s either, so the known task stops early to spare the CI run
+bound: timeout 120
 order: mode prove
 order: depth 4
 bound: mode prove
