@@ -77,9 +77,11 @@ test suite.
        17,408 cycles. Its result
        is applied when the channel's next record is taken, so the point of
        sync depends on the records only.
-     - Planned: ``trk_secondary_load`` (48 searching pilots and 16 C/A
-       channels cutting in one block, no overrun, sync at the record the
-       model predicts, ``UPDATE_MAX`` against the specification's bound)
+     - Top-level test ``trk_sig_secondary_load`` (48 pilots with 1,800-chip
+       secondary codes searching and 16 C/A channels cutting in one block).
+       Every record, interval and update equals the model, all 48 declare
+       sync at epoch 33, no overrun is reported, and ``UPDATE_MAX`` was
+       7,528 cycles against the specification's 16,384
    * - T4
      - E1C with a step of -1/2 chip at a cut: the prompt moves from 0 to
        4,091.5 chips and crosses the period end again ten samples later.
@@ -103,11 +105,12 @@ test suite.
      - A 2-bit run tag per channel increments at each start and travels with
        records, intervals, search results and updates. Sync, the loops and
        the correlator drop every item with a stale tag.
-     - Planned: ``trk_restart_in_flight`` (stop and restart while the
-       channel's record, interval and update are each still queued; the new
-       run's records and words against the model). The tag checks of sync
-       and the loops were run against the model in their designers' scratch
-       testbenches only
+     - Top-level test ``trk_top_restart``: eleven channels stopped and
+       restarted on other satellites right after a block in which all 64
+       cut. A record still in sync's queue, old-run updates written after
+       the restart and written but unapplied updates are all dropped by
+       tag, and the new runs' records, intervals and updates equal the
+       model
    * - T6
      - Found while building the correlator lanes. E1C with d2 = 12/16 chip: a
        clock ends with the prompt 0.2 chip past the code period end and the
@@ -144,8 +147,10 @@ test suite.
        cycles from the status clear, until the sequencer's tag has caught
        up. Codegen, corr, sync and the loops also compare with the tag they
        took from the start.
-     - Planned: ``trk_restart_in_flight``. No top-level test restarts a
-       channel yet
+     - ``trk_top_restart``, ``trk_top_control`` and ``trk_top_traffic_1``
+       and ``_2`` restart channels at the top level and check each run's
+       status and events against the model. The four-cycle window itself is
+       not aimed at by any case
    * - T9
      - Found in the model's trials. E1C started 100 Hz off: before secondary
        sync every interval is one 4 ms epoch of unknown sign, so the
