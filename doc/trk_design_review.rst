@@ -47,7 +47,10 @@ test suite.
        every update applied at its e+2 cut against the model) pass.
        ``trk_top_update_offsets`` reaches offsets 1 to 51 of the
        fetch-to-write-back window with every update equal to the model, but
-       not offset 0, so it is a known issue
+       not offset 0, so it is a known issue. Proofs ``trk_visit:order``
+       (fetch only after the channel's own write-back) and
+       ``trk_pending:prove`` (every cut sees the pending entry, including
+       writes between fetch and write-back, and a write beats the clear)
    * - T2
      - B1I at 20.46 Msps and +42 kHz has 55 Hz of code Doppler, so 20 lanes
        cover 2.00005 chips a clock and the chip window must step by 3 about
@@ -63,8 +66,13 @@ test suite.
        across the period end) and ``trk_codegen_short``, and the lanes' test
        ``trk_corr_doppler`` at plus and minus 42 kHz. Top-level test
        ``trk_top_doppler`` (C/A at plus and minus 42 kHz with code Doppler,
-       45 ms, against the model). Planned: B1I, E1C and B1C in the same
-       test, which need their code sources
+       45 ms, against the model). Code generator unit tests
+       ``trk_codegen_l1c``, ``_b1c``, ``_memory`` and ``_mixed`` (2 chips a
+       clock in most clocks). Top-level tests ``trk_sig_doppler_b1i`` (B1I
+       and C/A), ``trk_sig_doppler_e1c`` and ``trk_sig_doppler_b1c`` at plus
+       and minus 42 kHz, each longer than the 18.2 ms (B1I) or 36.7 ms in
+       which the code Doppler moves a clock's chip fraction through a whole
+       chip, against the model
    * - T3
      - Searching the secondary code at one phase a clock on the record path
        costs 1,800 cycles a record for an L1C or B1C pilot. With 48 pilots
@@ -92,9 +100,12 @@ test suite.
      - The step is a signed offset of the new epoch's start, so -1/2 makes
        the epoch C + 1/2 chips long and +1/2 makes it C - 1/2, with no
        second crossing. The window keeps chips of history (see T6).
-     - Planned: ``trk_bump_step_edges`` (both step signs, with the cut in
-       the first and in the last clock of a visit; epoch count, code-phase
-       measurement and secondary wipe-off against the model)
+     - Top-level tests ``trk_sig_bump_lfsr`` (eight BOC channels started on
+       the side peak half a chip off, both step signs) and
+       ``trk_sig_bump_e1c`` (E1C with CS25, steps before and after secondary
+       sync). The stepped epoch starts at the first, second, third-to-last
+       and last sample of a visit, and the epochs, measurements and wiped
+       intervals equal the model
    * - T5
      - 64 channels cut in one block. Firmware stops channel 63 and restarts
        it on a new satellite two blocks later, before the loops reach the
@@ -110,7 +121,8 @@ test suite.
        cut. A record still in sync's queue, old-run updates written after
        the restart and written but unapplied updates are all dropped by
        tag, and the new runs' records, intervals and updates equal the
-       model
+       model. Proofs ``trk_record:stale``, ``trk_pending:prove`` and
+       ``trk_interval:prove`` (a stale item changes no channel state)
    * - T6
      - Found while building the correlator lanes. E1C with d2 = 12/16 chip: a
        clock ends with the prompt 0.2 chip past the code period end and the
@@ -123,8 +135,9 @@ test suite.
        backward. After such a step it holds one chip of history until the
        next advance.
      - Unit tests ``trk_corr_cuts``, ``trk_corr_back_to_back`` and
-       ``trk_corr_reset``, and the lanes' assertion ``HistoryKept``. The
-       top-level test ``trk_bump_step_edges`` is planned.
+       ``trk_corr_reset``, and the lanes' assertion ``HistoryKept``.
+       Top-level test ``trk_sig_bump_far`` (d2 = 12/16, steps of -1/2 whose
+       epochs need chip C - 2) against the model
    * - T7
      - Found at the top level. A start visit whose start sample lies in lane
        word 21 or later (at 20.46 Msps) gets its first word after the next
