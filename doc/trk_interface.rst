@@ -1471,6 +1471,9 @@ Where requests meet
      - The channel is not visited in that block, so ``VALID`` becomes 0
    * - Secondary search result and the channel's next record
      - Applied at that record; the record waits if the result is not ready
+   * - Snapshot of a channel whose previous search has not ended
+     - Unreachable within the bounds, because a window needs W new records.
+       The newer window is searched and the older result is dropped
    * - Data word with the FIFO full
      - Dropped and counted
    * - Data word pushed in the cycle of a ``DATA_POP``
