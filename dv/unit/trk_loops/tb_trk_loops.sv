@@ -22,23 +22,33 @@ module tb_trk_loops;
   trk_profile_t [NumProfiles-1:0] profiles;
   trk_lock_cfg_t lock_cfg;
   trk_update_t update;
+  trk_loop_status_t status;
+  logic state_write;
   trk_loop_chan_t state_out;
   trk_loop_events_t events;
 
+  // The loop state register that the core updates in place
+  always @(posedge clk) begin
+    if (state_write) state_in <= state_out;
+  end
+
+  assign events = '{phase_lock: status.ev_phase_lock, loss_of_lock: status.ev_loss_of_lock};
+
   mrj_trk_loops_core dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_ni),
-      .start_i   (core_start),
-      .interval_i(interval),
-      .state_i   (state_in),
-      .cfg_i     (cfg),
-      .profiles_i(profiles),
-      .lock_cfg_i(lock_cfg),
-      .busy_o    (core_busy),
-      .done_o    (core_done),
-      .update_o  (update),
-      .state_o   (state_out),
-      .events_o  (events)
+      .clk_i        (clk),
+      .rst_ni       (rst_ni),
+      .start_i      (core_start),
+      .interval_i   (interval),
+      .state_i      (state_in),
+      .cfg_i        (cfg),
+      .profiles_i   (profiles),
+      .lock_cfg_i   (lock_cfg),
+      .busy_o       (core_busy),
+      .done_o       (core_done),
+      .update_o     (update),
+      .status_o     (status),
+      .state_write_o(state_write),
+      .state_o      (state_out)
   );
 
   // CORDIC alone, for inputs beyond the interval width
@@ -122,7 +132,9 @@ module tb_trk_loops;
   // Reset in the middle of an update, then the same update again from idle
   task automatic abort_core();
     int unsigned wait_cycles;
+    trk_loop_chan_t state_saved;
     wait_cycles = $urandom_range(150, 1);
+    state_saved = state_in;
     @(negedge clk);
     core_start = 1'b1;
     @(negedge clk);
@@ -131,7 +143,8 @@ module tb_trk_loops;
     rst_ni = 1'b0;
     @(negedge clk);
     check(!core_busy && !core_done, "core busy or done in reset");
-    rst_ni = 1'b1;
+    rst_ni   = 1'b1;
+    state_in = state_saved;
     check(!core_busy && !core_done, "core busy or done after reset");
     resets++;
   endtask
@@ -150,8 +163,13 @@ module tb_trk_loops;
     if (cycle - start_cycle > worst_cycles) worst_cycles = cycle - start_cycle;
     check(update === trk_update_t'(update_expected), $sformatf(
           "line %0d update %h, expected %h", line, update, update_expected));
-    check(state_out === trk_loop_chan_t'(state_expected), $sformatf(
-          "line %0d state %h, expected %h", line, state_out, state_expected));
+    check(state_in === trk_loop_chan_t'(state_expected), $sformatf(
+          "line %0d state %h, expected %h", line, state_in, state_expected));
+    check(
+        status.channel === update.channel && status.tag === update.tag
+          && status.mode === state_in.mode && status.pl === state_in.pl
+          && status.cn0_valid === state_in.cn0_valid && status.cn0 === state_in.cn0,
+        $sformatf("line %0d status %h", line, status));
     check(events === trk_loop_events_t'(events_expected), $sformatf(
           "line %0d events %b, expected %b", line, events, events_expected));
     locks += events.phase_lock;

@@ -1,11 +1,12 @@
 // Loops unit of the tracking engine
 //
 // We take one interval at a time, read its channel's loop state and settings
-// from the loop-state RAM and run the arithmetic core on them. When the core
-// is done we write the new state back, unless the channel was restarted in
-// the meantime, and hand the update to corr and the status to ctrl. A start
-// writes the channel's settings and a cleared state into the same RAM. Every
-// RAM access moves a whole channel entry, four words in four cycles.
+// from the loop-state RAM and run the arithmetic core on them. The core updates
+// the fetched entry in place, and when it is done we write the entry back,
+// unless the channel was restarted in the meantime, and hand the update to
+// corr and the status to ctrl. A start writes the channel's settings and a
+// cleared state into the same RAM. Every RAM access moves a whole channel
+// entry, four words in four cycles.
 
 `include "mrj_assert.svh"
 
@@ -43,6 +44,7 @@ module mrj_trk_loops
   // Five 256 x 32 banks with four words a channel. They take about half the
   // area of nine 64 x 64 banks with one word a channel.
   localparam int unsigned EntryW = $bits(loop_entry_t);
+  localparam int unsigned StateW = $bits(trk_loop_chan_t);
   localparam int unsigned BankW = 32;
   localparam int unsigned NumBanks = 5;
   localparam int unsigned RamW = NumBanks * BankW;
@@ -72,7 +74,7 @@ module mrj_trk_loops
   logic status_pending_q;
   logic update_time_valid_q;
   trk_interval_t interval_q;
-  logic [EntryWords-1:0][RamW-1:0] fetched_q;
+  logic [PaddedW-1:0] fetched_q;
   logic [StampW-1:0] stamp_q;
   logic [StampW-1:0] update_time_q;
 
@@ -80,8 +82,9 @@ module mrj_trk_loops
   logic core_busy;
   logic core_done;
   trk_update_t core_update;
+  trk_loop_status_t core_status;
+  logic core_state_write;
   trk_loop_chan_t core_state;
-  trk_loop_events_t core_events;
 
   logic interval_take;
   logic start_write;
@@ -92,10 +95,8 @@ module mrj_trk_loops
   logic current_tag;
   logic stale;
   loop_entry_t start_entry;
-  loop_entry_t back_entry;
   logic [EntryWords-1:0][RamW-1:0] start_words;
   logic [EntryWords-1:0][RamW-1:0] back_words;
-  logic [PaddedW-1:0] fetched;
   loop_entry_t entry;
   logic ram_req;
   logic ram_we;
@@ -121,17 +122,12 @@ module mrj_trk_loops
     };
   end
 
-  always_comb begin
-    back_entry = entry;
-    back_entry.state = core_state;
-  end
-
   // Tag checks
   assign current_tag = interval_q.tag == tags_i[interval_q.channel];
   assign stale = restarted_q || !current_tag || interval_q.tag != entry.tag;
 
   assign start_words = PaddedW'(start_entry);
-  assign back_words = PaddedW'(back_entry);
+  assign back_words = PaddedW'(entry);
 
   // RAM port. A write-back takes the four cycles from done on and makes a
   // start that it interrupts begin again at its first word. A fetch, once
@@ -204,21 +200,23 @@ module mrj_trk_loops
     end
   end
 
+  // Fetched entry, also the core's loop state
   always_ff @(posedge clk_i) begin
     if (fetch) begin
       capture_word_q <= fetch_word_q;
     end
     if (capture_q) begin
-      fetched_q[capture_word_q] <= ram_rdata;
+      fetched_q[capture_word_q*RamW+:RamW] <= ram_rdata;
+    end else if (core_state_write) begin
+      fetched_q[StateW-1:0] <= core_state;
     end
   end
 
-  assign fetched = fetched_q;
-  assign entry   = loop_entry_t'(fetched[EntryW-1:0]);
+  assign entry = loop_entry_t'(fetched_q[EntryW-1:0]);
 
   if (PaddedW > EntryW) begin : g_spare
     logic [PaddedW-EntryW-1:0] unused_spare;
-    assign unused_spare = fetched[PaddedW-1:EntryW];
+    assign unused_spare = fetched_q[PaddedW-1:EntryW];
   end
 
   // Interval intake and core start
@@ -278,19 +276,20 @@ module mrj_trk_loops
   end
 
   mrj_trk_loops_core u_core (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (core_start),
-      .interval_i(interval_q),
-      .state_i   (entry.state),
-      .cfg_i     (entry.cfg),
-      .profiles_i(profiles_i),
-      .lock_cfg_i(lock_cfg_i),
-      .busy_o    (core_busy),
-      .done_o    (core_done),
-      .update_o  (core_update),
-      .state_o   (core_state),
-      .events_o  (core_events)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (core_start),
+      .interval_i   (interval_q),
+      .state_i      (entry.state),
+      .cfg_i        (entry.cfg),
+      .profiles_i   (profiles_i),
+      .lock_cfg_i   (lock_cfg_i),
+      .busy_o       (core_busy),
+      .done_o       (core_done),
+      .update_o     (core_update),
+      .status_o     (core_status),
+      .state_write_o(core_state_write),
+      .state_o      (core_state)
   );
 
   // Update and status, held in the core until the next start
@@ -316,16 +315,7 @@ module mrj_trk_loops
   assign update_o = core_update;
 
   assign status_valid_o = status_pending_q;
-  assign status_o = '{
-          channel: core_update.channel,
-          tag: core_update.tag,
-          mode: core_state.mode,
-          pl: core_state.pl,
-          cn0_valid: core_state.cn0_valid,
-          cn0: core_state.cn0,
-          ev_phase_lock: core_events.phase_lock,
-          ev_loss_of_lock: core_events.loss_of_lock
-      };
+  assign status_o = core_status;
 
   assign update_time_valid_o = update_time_valid_q;
   assign update_time_o = update_time_q;
@@ -347,6 +337,8 @@ module mrj_trk_loops
 
   // Invariants
   `MRJ_ASSERT(OneRamUser, $onehot0({write_back, start_write, fetch}))
+  `MRJ_ASSERT(StateWriteInRun, core_state_write |-> phase_q == LOOPS_RUN || core_start)
+  `MRJ_ASSERT(NoCaptureInRun, capture_q |-> phase_q != LOOPS_RUN)
   `MRJ_ASSERT(CoreRunsInRun, core_busy |-> phase_q == LOOPS_RUN)
   `MRJ_ASSERT(DoneInRun, core_done |-> phase_q == LOOPS_RUN)
   `MRJ_ASSERT(StartWithOutputsFree, core_start |-> !update_valid_o && !status_valid_o)

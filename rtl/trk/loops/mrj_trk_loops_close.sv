@@ -14,16 +14,13 @@ module mrj_trk_loops_close
     // verilator lint_on UNUSEDSIGNAL
     input  logic                             cn0_on_i,
     input  logic                             estimate_i,
-    input  logic signed      [     AluW-1:0] num_i,
-    input  logic signed      [     AluW-1:0] den_i,
+    input  logic                             num_positive_i,
+    input  logic                             den_positive_i,
     input  logic signed      [     AluW-1:0] cn0_raw_i,
-    input  logic             [     MagW-1:0] prompt_i,
-    input  logic             [     MagW-1:0] very_early_i,
-    input  logic             [     MagW-1:0] very_late_i,
+    input  logic                             very_early_above_i,
+    input  logic                             very_late_above_i,
     input  logic signed      [   AngleW-1:0] angle_i,
-    input  logic signed      [     AluW-1:0] word_i,
-    input  logic             [  CodeWordW:0] clamp_low_i,
-    input  logic             [  CodeWordW:0] clamp_high_i,
+    input  logic signed      [     AluW-1:0] offset_i,
     input  logic             [    CarrW-1:0] delta_i,
     output trk_loop_chan_t                   state_o,
     output trk_loop_events_t                 events_o,
@@ -33,23 +30,21 @@ module mrj_trk_loops_close
 );
 
   always_comb begin
-    logic signed [AluW-1:0] clamp_low;
-    logic signed [AluW-1:0] clamp_high;
+    logic signed [AluW-1:0] span;
     logic weak_interval;
     logic bump_counting;
     logic [BumpW-1:0] early;
     logic [BumpW-1:0] late;
     logic [BumpW-1:0] seen;
 
-    // Words
-    clamp_low  = AluW'({1'b0, clamp_low_i});
-    clamp_high = AluW'({1'b0, clamp_high_i});
-    if (word_i < clamp_low) begin
-      code_word_o = CodeWordW'(clamp_low);
-    end else if (word_i > clamp_high) begin
-      code_word_o = CodeWordW'(clamp_high);
+    // Words, the code word clamped through its offset from w0
+    span = AluW'(cfg_i.code_word >> CodeClampShift);
+    if (offset_i < -span) begin
+      code_word_o = cfg_i.code_word - CodeWordW'(span);
+    end else if (offset_i > span) begin
+      code_word_o = cfg_i.code_word + CodeWordW'(span);
     end else begin
-      code_word_o = CodeWordW'(word_i);
+      code_word_o = cfg_i.code_word + CodeWordW'(offset_i);
     end
     carr_word_o = cfg_i.carr_word + delta_i;
 
@@ -62,9 +57,9 @@ module mrj_trk_loops_close
     if (cn0_on_i) begin
       state_o.cn0_epochs = interval_i.epochs;
       if (estimate_i) begin
-        if (num_i <= 0) begin
+        if (!num_positive_i) begin
           state_o.cn0 = '0;
-        end else if (den_i <= 0) begin
+        end else if (!den_positive_i) begin
           state_o.cn0 = Cn0W'(Cn0Max);
         end else if (cn0_raw_i < 0) begin
           state_o.cn0 = '0;
@@ -85,8 +80,8 @@ module mrj_trk_loops_close
 
     // Bump jumping, counted in TRACK before the state changes
     bump_counting = cfg_i.bump_on && state_i.mode == LOOP_TRACK;
-    early = state_i.bump_early + BumpW'(very_early_i > prompt_i);
-    late = state_i.bump_late + BumpW'(very_late_i > prompt_i);
+    early = state_i.bump_early + BumpW'(very_early_above_i);
+    late = state_i.bump_late + BumpW'(very_late_above_i);
     seen = state_i.bump_seen + 1'b1;
     if (bump_counting) begin
       state_o.bump_early = early;

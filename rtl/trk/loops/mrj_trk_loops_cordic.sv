@@ -3,7 +3,9 @@
 // We fold the left half-plane onto the right, normalize the larger input to
 // bit 28 and run sixteen rotations toward the x axis, so the angle comes out in
 // 2^-20 cycle and the magnitude carries the CORDIC gain of about 1.6468. A
-// result takes 18 clocks from start to done, or 2 for a zero input.
+// result takes 18 clocks from start to done, or 2 for a zero input. The angles
+// and the magnitude are read off the rotation registers and are valid only in
+// the done cycle.
 
 `include "mrj_assert.svh"
 
@@ -54,23 +56,21 @@ module mrj_trk_loops_cordic
   };
 
   cordic_state_e state_q, state_d;
-  logic signed [CordicInW-1:0] x_in_q;
-  logic signed [CordicInW-1:0] y_in_q;
   logic signed [CordicW-1:0] x_q, x_d;
   logic signed [CordicW-1:0] y_q, y_d;
   logic signed [CordicW-1:0] z_q, z_d;
   logic [CordicStepW-1:0] step_q;
   logic [CordicShiftW-1:0] shift_q;
   logic half_q;
+  logic zero_q;
   logic done_q;
-  logic signed [AngleW-1:0] theta2_q;
-  logic signed [AngleW-1:0] theta4_q;
-  logic [MagW-1:0] magnitude_q;
   logic signed [NormW-1:0] xn_q;
   logic signed [NormW-1:0] yn_q;
 
   logic signed [CordicInW-1:0] x_fold;
   logic signed [CordicInW-1:0] y_fold;
+  logic signed [CordicInW-1:0] x_in;
+  logic signed [CordicInW-1:0] y_in;
   logic [CordicInW-1:0] x_abs;
   logic [CordicInW-1:0] y_abs;
   logic [CordicInW-1:0] largest;
@@ -84,12 +84,14 @@ module mrj_trk_loops_cordic
   logic [MagW-1:0] x_round;
   logic zero_input;
 
-  // Fold and normalize
-  assign zero_input = (x_in_q == '0) && (y_in_q == '0);
+  // Fold at start, normalize in the next clock
   assign x_fold = x_i[CordicInW-1] ? -x_i : x_i;
   assign y_fold = x_i[CordicInW-1] ? -y_i : y_i;
-  assign x_abs = x_in_q;
-  assign y_abs = y_in_q[CordicInW-1] ? -y_in_q : y_in_q;
+  assign x_in = CordicInW'(x_q);
+  assign y_in = CordicInW'(y_q);
+  assign zero_input = (x_in == '0) && (y_in == '0);
+  assign x_abs = x_in;
+  assign y_abs = y_in[CordicInW-1] ? -y_in : y_in;
   assign largest = (x_abs > y_abs) ? x_abs : y_abs;
 
   always_comb begin
@@ -101,8 +103,8 @@ module mrj_trk_loops_cordic
     end
   end
 
-  assign x_norm  = NormW'(x_in_q) <<< shift;
-  assign y_norm  = NormW'(y_in_q) <<< shift;
+  assign x_norm  = NormW'(x_in) <<< shift;
+  assign y_norm  = NormW'(y_in) <<< shift;
 
   // One rotation
   assign x_step  = x_q >>> step_q;
@@ -115,9 +117,6 @@ module mrj_trk_loops_cordic
 
   always_comb begin
     state_d = state_q;
-    x_d = x_q;
-    y_d = y_q;
-    z_d = z_q;
     unique case (state_q)
       CORDIC_IDLE: begin
         if (start_i) begin
@@ -125,21 +124,9 @@ module mrj_trk_loops_cordic
         end
       end
       CORDIC_NORM: begin
-        x_d = CordicW'(x_norm);
-        y_d = CordicW'(y_norm);
-        z_d = '0;
         state_d = zero_input ? CORDIC_FINISH : CORDIC_ROTATE;
       end
       CORDIC_ROTATE: begin
-        if (!y_q[CordicW-1]) begin
-          x_d = x_q + y_step;
-          y_d = y_q - x_step;
-          z_d = z_q + angle;
-        end else begin
-          x_d = x_q - y_step;
-          y_d = y_q + x_step;
-          z_d = z_q - angle;
-        end
         if (step_q == CordicStepW'(CordicIters - 1)) begin
           state_d = CORDIC_FINISH;
         end
@@ -150,21 +137,44 @@ module mrj_trk_loops_cordic
     endcase
   end
 
+  // The rotation comes last in the select, being the latest input
+  always_comb begin
+    if (state_q == CORDIC_ROTATE) begin
+      if (!y_q[CordicW-1]) begin
+        x_d = x_q + y_step;
+        y_d = y_q - x_step;
+        z_d = z_q + angle;
+      end else begin
+        x_d = x_q - y_step;
+        y_d = y_q + x_step;
+        z_d = z_q - angle;
+      end
+    end else if (state_q == CORDIC_NORM) begin
+      x_d = CordicW'(x_norm);
+      y_d = CordicW'(y_norm);
+      z_d = '0;
+    end else if (state_q == CORDIC_IDLE && start_i) begin
+      x_d = CordicW'(x_fold);
+      y_d = CordicW'(y_fold);
+      z_d = z_q;
+    end else begin
+      x_d = x_q;
+      y_d = y_q;
+      z_d = z_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= CORDIC_IDLE;
-      x_in_q <= '0;
-      y_in_q <= '0;
       x_q <= '0;
       y_q <= '0;
       z_q <= '0;
       step_q <= '0;
       shift_q <= '0;
       half_q <= 1'b0;
+      zero_q <= 1'b0;
       done_q <= 1'b0;
-      theta2_q <= '0;
-      theta4_q <= '0;
-      magnitude_q <= '0;
       xn_q <= '0;
       yn_q <= '0;
     end else begin
@@ -174,38 +184,28 @@ module mrj_trk_loops_cordic
       z_q <= z_d;
       done_q <= state_q == CORDIC_FINISH;
       if (state_q == CORDIC_IDLE && start_i) begin
-        x_in_q <= x_fold;
-        y_in_q <= y_fold;
         half_q <= x_i[CordicInW-1];
       end
       if (state_q == CORDIC_NORM) begin
         step_q <= '0;
         shift_q <= shift;
+        zero_q <= zero_input;
         xn_q <= zero_input ? '0 : x_norm;
         yn_q <= zero_input ? '0 : y_norm;
       end
       if (state_q == CORDIC_ROTATE) begin
         step_q <= step_q + 1'b1;
       end
-      if (state_q == CORDIC_FINISH) begin
-        if (zero_input) begin
-          theta2_q <= '0;
-          theta4_q <= '0;
-          magnitude_q <= '0;
-        end else begin
-          theta2_q <= z_round;
-          theta4_q <= z_round + {half_q, {(AngleW - 1) {1'b0}}};
-          magnitude_q <= x_round;
-        end
-      end
     end
   end
 
+  // Results, from registers that hold still from FINISH to the end of done
+  assign theta2_o = zero_q ? '0 : z_round;
+  assign theta4_o = zero_q ? '0 : z_round + {half_q, {(AngleW - 1) {1'b0}}};
+  assign magnitude_o = zero_q ? '0 : x_round;
+
   assign busy_o = state_q != CORDIC_IDLE;
   assign done_o = done_q;
-  assign theta2_o = theta2_q;
-  assign theta4_o = theta4_q;
-  assign magnitude_o = magnitude_q;
   assign xn_o = xn_q;
   assign yn_o = yn_q;
 
@@ -214,6 +214,7 @@ module mrj_trk_loops_cordic
       CordicInputInRange,
       start_i |-> (x_i != {1'b1, {(CordicInW - 1) {1'b0}}}) && (y_i != {1'b1, {(CordicInW - 1) {1'b0}}}))
   `MRJ_ASSERT(CordicNoOverflow, state_q == CORDIC_ROTATE |-> (x_q[CordicW-1] == 1'b0))
+  `MRJ_ASSERT(CordicResultHeld, done_o |-> $stable(x_q) && $stable(z_q) && $stable(shift_q))
   `MRJ_ASSERT_KNOWN(CordicDoneKnown, done_o)
 
 endmodule

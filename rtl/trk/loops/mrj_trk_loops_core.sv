@@ -4,8 +4,9 @@
 // small ALU steps through a fixed micro-program: C/N0 sums and estimate, lock
 // value, discriminators, carrier and code filters. The ALU has a 72-bit
 // adder, a rounding shifter, a multiplier that takes eight bits of its second
-// operand a clock and a serial divider. Inputs must stay stable from start to
-// done, and the new loop state and the update are held until the next start.
+// operand a clock and a serial divider. The loop state is not kept here: the
+// core updates the caller's copy in place through state_o and state_write_o,
+// and holds the update and the status until the next start.
 
 `include "mrj_assert.svh"
 
@@ -23,16 +24,24 @@ module mrj_trk_loops_core
     output logic                               busy_o,
     output logic                               done_o,
     output trk_update_t                        update_o,
-    output trk_loop_chan_t                     state_o,
-    output trk_loop_events_t                   events_o
+    output trk_loop_status_t                   status_o,
+    output logic                               state_write_o,
+    output trk_loop_chan_t                     state_o
 );
 
   localparam int unsigned PcW = 7;
   localparam int unsigned CordicRuns = 5;
   localparam int unsigned CordicRunW = 3;
   localparam int unsigned LockShift = 13;
-  localparam int unsigned NumTemps = 5;
+  localparam int unsigned LockPartW = NormW - LockShift;
+  localparam int unsigned NumTemps = 2;
   localparam int unsigned TapIW = IntervalW + 1;
+  localparam int unsigned MulDigits = (MulOperandW + MulDigitW - 1) / MulDigitW;
+  localparam int unsigned MulDigitIndexW = $clog2(MulDigits);
+  // The C/N0 value before its clamp is at most 2^13 x 24,660 in magnitude, and
+  // the code word's offset from w0 before its clamp stays within 2^35.
+  localparam int unsigned Cn0RawW = 30;
+  localparam int unsigned CodeOffsetW = 40;
   localparam logic signed [AluW-1:0] SatHigh = (AluW'(1) <<< LoopSatExp) - 1;
   localparam logic signed [AluW-1:0] SatLow = -(AluW'(1) <<< LoopSatExp);
   localparam logic signed [AluW-1:0] RoundOne = 1;
@@ -47,19 +56,22 @@ module mrj_trk_loops_core
   logic [PcW-1:0] pc_q;
   logic active_q;
   logic estimate_q;
-  trk_loop_chan_t state_q;
   logic signed [AluW-1:0] temp_q[NumTemps];
+  logic signed [Cn0RawW-1:0] cn0_raw_q;
+  logic num_check_q;
+  logic den_check_q;
+  logic num_positive_q;
+  logic den_positive_q;
   logic signed [WordDeltaW-1:0] delta_q;
-  logic signed [AluW-1:0] word_q;
-  logic [CodeWordW:0] clamp_low_q;
-  logic [CodeWordW:0] clamp_high_q;
+  logic signed [CodeOffsetW-1:0] code_offset_q;
   logic signed [DiscW-1:0] code_q;
   logic signed [LockW-1:0] lock_q;
-  logic signed [AluW-1:0] mul_a_q;
-  logic [MulOperandW-1:0] mul_b_q;
+  logic [MulDigitIndexW-1:0] mul_digit_q;
   logic signed [AluW-1:0] mul_sum_q;
   logic done_q;
   trk_update_t update_q;
+  logic signed [LockW-1:0] status_pl_q;
+  logic status_cn0_valid_q;
   trk_loop_events_t events_q;
 
   // CORDIC runs in the order P, E, L, VE, VL
@@ -67,9 +79,13 @@ module mrj_trk_loops_core
   logic [CordicRunW-1:0] finished_q;
   logic signed [AngleW-1:0] p_theta2_q;
   logic signed [AngleW-1:0] p_theta4_q;
-  logic signed [NormW-1:0] p_xn_q;
-  logic signed [NormW-1:0] p_yn_q;
-  logic [MagW-1:0] magnitude_q[NumTaps];
+  logic signed [LockPartW-1:0] lock_a_q;
+  logic signed [LockPartW-1:0] lock_b_q;
+  logic [MagW-1:0] prompt_mag_q;
+  logic [MagW-1:0] early_mag_q;
+  logic [MagW-1:0] late_mag_q;
+  logic very_early_above_q;
+  logic very_late_above_q;
 
   trk_uop_t micro;
   logic enabled;
@@ -79,6 +95,10 @@ module mrj_trk_loops_core
   logic signed [AluW-1:0] operand_a;
   logic signed [AluW-1:0] operand_b;
   logic [MulOperandW-1:0] mul_operand;
+  logic [MulDigits*MulDigitW-1:0] mul_digits;
+  logic [MulDigitW-1:0] mul_digit;
+  logic signed [AluW-1:0] mul_partial;
+  logic mul_last;
   logic signed [AluW-1:0] result;
   logic [CoefShiftW-1:0] amount;
   logic signed [AluW-1:0] shift_in;
@@ -87,6 +107,7 @@ module mrj_trk_loops_core
   logic signed [AluW-1:0] mul_next;
   logic [LogW-1:0] log_value;
   logic [CordicRunW-1:0] runs_needed;
+  trk_loop_chan_t state;
   logic cordic_start;
   logic cordic_busy;
   logic cordic_done;
@@ -117,8 +138,10 @@ module mrj_trk_loops_core
     return value[AluW-1] ? -value : value;
   endfunction
 
+  assign state = state_i;
+
   // Channel settings of this interval
-  assign profile = (state_q.mode == LOOP_PULL_IN) ? profiles_i[cfg_i.profile_pull_in]
+  assign profile = (state.mode == LOOP_PULL_IN) ? profiles_i[cfg_i.profile_pull_in]
                                                   : profiles_i[cfg_i.profile_track];
   always_comb begin
     unique case (micro.coef)
@@ -153,48 +176,45 @@ module mrj_trk_loops_core
     logic signed [AngleW-1:0] difference;
     logic usable;
     phase_error = interval_i.four_quadrant ? p_theta4_q : p_theta2_q;
-    difference = p_theta4_q - state_q.prev_angle;
-    usable = state_q.prev_valid
-        && state_q.prev_epoch == interval_i.last_epoch - EpochW'(interval_i.epochs)
-        && state_q.prev_epochs == interval_i.epochs;
+    difference = p_theta4_q - state.prev_angle;
+    usable = state.prev_valid
+        && state.prev_epoch == interval_i.last_epoch - EpochW'(interval_i.epochs)
+        && state.prev_epochs == interval_i.epochs;
     if (!usable) begin
       freq_error = '0;
-    end else if (interval_i.four_quadrant && state_q.prev_four_quadrant) begin
+    end else if (interval_i.four_quadrant && state.prev_four_quadrant) begin
       freq_error = difference;
     end else begin
       freq_error = AngleW'($signed(difference[AngleW-2:0]));
     end
   end
 
-  assign lock_b = AluW'(p_yn_q >>> LockShift);
+  assign lock_b = AluW'(lock_b_q);
 
   // Operand A
   always_comb begin
     unique case (micro.a)
       SRC_T0: operand_a = temp_q[0];
       SRC_T1: operand_a = temp_q[1];
-      SRC_T2: operand_a = temp_q[2];
-      SRC_T3: operand_a = temp_q[3];
-      SRC_T4: operand_a = temp_q[4];
-      SRC_F1: operand_a = AluW'(state_q.f1);
-      SRC_F2: operand_a = AluW'(state_q.f2);
-      SRC_C2: operand_a = AluW'(state_q.c2);
+      SRC_T2: operand_a = AluW'(cn0_raw_q);
+      SRC_F1: operand_a = AluW'(state.f1);
+      SRC_F2: operand_a = AluW'(state.f2);
+      SRC_C2: operand_a = AluW'(state.c2);
       SRC_DW: operand_a = AluW'(delta_q);
-      SRC_W0: operand_a = AluW'({1'b0, cfg_i.code_word});
-      SRC_PL: operand_a = AluW'(state_q.pl);
-      SRC_SA: operand_a = AluW'({1'b0, state_q.sum_abs});
-      SRC_SQ: operand_a = AluW'(state_q.sum_quad);
-      SRC_SQ_ABS: operand_a = absolute(AluW'(state_q.sum_quad));
-      SRC_SW: operand_a = AluW'({1'b0, state_q.sum_power});
-      SRC_SW_K: operand_a = AluW'({1'b0, state_q.sum_power}) <<< lock_cfg_i.cn0_log2;
+      SRC_PL: operand_a = AluW'(state.pl);
+      SRC_SA: operand_a = AluW'({1'b0, state.sum_abs});
+      SRC_SQ: operand_a = AluW'(state.sum_quad);
+      SRC_SQ_ABS: operand_a = absolute(AluW'(state.sum_quad));
+      SRC_SW: operand_a = AluW'({1'b0, state.sum_power});
+      SRC_SW_K: operand_a = AluW'({1'b0, state.sum_power}) <<< lock_cfg_i.cn0_log2;
       SRC_EP: operand_a = AluW'(phase_error);
       SRC_EF: operand_a = AluW'(freq_error);
       SRC_CODE: operand_a = AluW'(code_q);
       SRC_LOCK: operand_a = AluW'(lock_q);
-      SRC_ME: operand_a = AluW'({1'b0, magnitude_q[TAP_E]});
+      SRC_ME: operand_a = AluW'({1'b0, early_mag_q});
       SRC_I_ABS: operand_a = absolute(AluW'(prompt_i));
       SRC_Q_ABS: operand_a = absolute(AluW'(prompt_q));
-      SRC_LOCK_A: operand_a = AluW'(p_xn_q >>> LockShift);
+      SRC_LOCK_A: operand_a = AluW'(lock_a_q);
       SRC_LOCK_B_ABS: operand_a = absolute(lock_b);
       SRC_EPOCHS: operand_a = AluW'({1'b0, interval_i.epochs});
       default: operand_a = '0;
@@ -206,9 +226,9 @@ module mrj_trk_loops_core
     unique case (micro.b)
       SRC_T0: operand_b = temp_q[0];
       SRC_T1: operand_b = temp_q[1];
-      SRC_PL: operand_b = AluW'(state_q.pl);
-      SRC_SW: operand_b = AluW'({1'b0, state_q.sum_power});
-      SRC_ML: operand_b = AluW'({1'b0, magnitude_q[TAP_L]});
+      SRC_PL: operand_b = AluW'(state.pl);
+      SRC_SW: operand_b = AluW'({1'b0, state.sum_power});
+      SRC_ML: operand_b = AluW'({1'b0, late_mag_q});
       SRC_I_ABS: operand_b = absolute(AluW'(prompt_i));
       SRC_Q_SIGN: operand_b = prompt_i[TapIW-1] ? -AluW'(prompt_q) : AluW'(prompt_q);
       SRC_CN0_OFFSET: operand_b = AluW'(Cn0Offset);
@@ -228,7 +248,12 @@ module mrj_trk_loops_core
     endcase
   end
 
-  assign mul_next = mul_sum_q + AluW'(mul_a_q * $signed({1'b0, mul_b_q[MulDigitW-1:0]}));
+  // Operands stay still for the whole step, so we only count the digits
+  assign mul_digits = (MulDigits * MulDigitW)'(mul_operand);
+  assign mul_digit = mul_digits[mul_digit_q*MulDigitW+:MulDigitW];
+  assign mul_partial = AluW'(operand_a * $signed({1'b0, mul_digit}));
+  assign mul_next = mul_sum_q + (mul_partial <<< (mul_digit_q * MulDigitW));
+  assign mul_last = (mul_digits >> ((32'(mul_digit_q) + 1) * MulDigitW)) == '0;
 
   // Rounded shift, rshr(x, s) = ((x >>> (s - 1)) + 1) >>> 1
   always_comb begin
@@ -286,7 +311,7 @@ module mrj_trk_loops_core
       step_done = core_q == CORE_RUN;
     end else begin
       unique case (micro.op)
-        UOP_MUL: step_done = active_q && (mul_b_q >> MulDigitW) == '0;
+        UOP_MUL: step_done = active_q && mul_last;
         UOP_DIV: step_done = active_q && div_done;
         UOP_WAIT_P: step_done = finished_q != '0;
         UOP_WAIT_EL: step_done = finished_q >= CordicRunW'(3);
@@ -311,7 +336,7 @@ module mrj_trk_loops_core
   );
 
   // CORDIC scheduling
-  assign runs_needed = (cfg_i.bump_on && state_q.mode == LOOP_TRACK) ? CordicRunW'(CordicRuns)
+  assign runs_needed = (cfg_i.bump_on && state.mode == LOOP_TRACK) ? CordicRunW'(CordicRuns)
                                                                      : CordicRunW'(3);
   always_comb begin
     unique case (launched_q)
@@ -365,11 +390,13 @@ module mrj_trk_loops_core
       finished_q <= '0;
       p_theta2_q <= '0;
       p_theta4_q <= '0;
-      p_xn_q <= '0;
-      p_yn_q <= '0;
-      for (int tap = 0; tap < NumTaps; tap++) begin
-        magnitude_q[tap] <= '0;
-      end
+      lock_a_q <= '0;
+      lock_b_q <= '0;
+      prompt_mag_q <= '0;
+      early_mag_q <= '0;
+      late_mag_q <= '0;
+      very_early_above_q <= 1'b0;
+      very_late_above_q <= 1'b0;
     end else begin
       if (start_i) begin
         launched_q <= '0;
@@ -380,13 +407,19 @@ module mrj_trk_loops_core
         end
         if (cordic_done && core_q == CORE_RUN) begin
           finished_q <= finished_q + 1'b1;
-          magnitude_q[finished_tap] <= cordic_magnitude;
-          if (finished_tap == TAP_P) begin
-            p_theta2_q <= cordic_theta2;
-            p_theta4_q <= cordic_theta4;
-            p_xn_q <= cordic_xn;
-            p_yn_q <= cordic_yn;
-          end
+          unique case (finished_tap)
+            TAP_E:  early_mag_q <= cordic_magnitude;
+            TAP_L:  late_mag_q <= cordic_magnitude;
+            TAP_VE: very_early_above_q <= cordic_magnitude > prompt_mag_q;
+            TAP_VL: very_late_above_q <= cordic_magnitude > prompt_mag_q;
+            default: begin
+              prompt_mag_q <= cordic_magnitude;
+              p_theta2_q <= cordic_theta2;
+              p_theta4_q <= cordic_theta4;
+              lock_a_q <= LockPartW'(cordic_xn >>> LockShift);
+              lock_b_q <= LockPartW'(cordic_yn >>> LockShift);
+            end
+          endcase
         end
       end
     end
@@ -400,29 +433,58 @@ module mrj_trk_loops_core
   logic [CodeWordW-1:0] code_word;
 
   mrj_trk_loops_close u_close (
-      .state_i     (state_q),
+      .state_i           (state),
       .interval_i,
       .cfg_i,
       .lock_cfg_i,
-      .cn0_on_i    (cn0_on),
-      .estimate_i  (estimate_q),
-      .num_i       (temp_q[3]),
-      .den_i       (temp_q[4]),
-      .cn0_raw_i   (temp_q[2]),
-      .prompt_i    (magnitude_q[TAP_P]),
-      .very_early_i(magnitude_q[TAP_VE]),
-      .very_late_i (magnitude_q[TAP_VL]),
-      .angle_i     (p_theta4_q),
-      .word_i      (word_q),
-      .clamp_low_i (clamp_low_q),
-      .clamp_high_i(clamp_high_q),
-      .delta_i     (delta_q[CarrW-1:0]),
-      .state_o     (closing),
-      .events_o    (closing_events),
-      .step_o      (closing_step),
-      .carr_word_o (carr_word),
-      .code_word_o (code_word)
+      .cn0_on_i          (cn0_on),
+      .estimate_i        (estimate_q),
+      .num_positive_i    (num_positive_q),
+      .den_positive_i    (den_positive_q),
+      .cn0_raw_i         (AluW'(cn0_raw_q)),
+      .very_early_above_i(very_early_above_q),
+      .very_late_above_i (very_late_above_q),
+      .angle_i           (p_theta4_q),
+      .offset_i          (AluW'(code_offset_q)),
+      .delta_i           (delta_q[CarrW-1:0]),
+      .state_o           (closing),
+      .events_o          (closing_events),
+      .step_o            (closing_step),
+      .carr_word_o       (carr_word),
+      .code_word_o       (code_word)
   );
+
+  // Loop state writes. The caller takes state_o in every busy cycle, so the
+  // write enable does not wait for the end of a step.
+  always_comb begin
+    state_o = state;
+    unique case (core_q)
+      CORE_IDLE: begin
+        if (start_i) begin
+          state_o = loaded;
+        end
+      end
+      CORE_RUN: begin
+        if (step_done && enabled) begin
+          unique case (micro.dst)
+            DST_F1:  state_o.f1 = LoopStateW'(result);
+            DST_F2:  state_o.f2 = LoopStateW'(result);
+            DST_C2:  state_o.c2 = LoopStateW'(result);
+            DST_PL:  state_o.pl = LockW'(result);
+            DST_SA:  state_o.sum_abs = SumAbsW'(result);
+            DST_SQ:  state_o.sum_quad = SumQuadW'(result);
+            DST_SW:  state_o.sum_power = SumPowerW'(result);
+            default: ;
+          endcase
+        end
+      end
+      default: begin
+        state_o = closing;
+      end
+    endcase
+  end
+
+  assign state_write_o = start_i || core_q != CORE_IDLE;
 
   // Sequencer and register file
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,46 +493,55 @@ module mrj_trk_loops_core
       pc_q <= '0;
       active_q <= 1'b0;
       estimate_q <= 1'b0;
-      state_q <= '0;
       for (int index = 0; index < NumTemps; index++) begin
         temp_q[index] <= '0;
       end
+      cn0_raw_q <= '0;
+      num_check_q <= 1'b0;
+      den_check_q <= 1'b0;
+      num_positive_q <= 1'b0;
+      den_positive_q <= 1'b0;
       delta_q <= '0;
-      word_q <= '0;
-      clamp_low_q <= '0;
-      clamp_high_q <= '0;
+      code_offset_q <= '0;
       code_q <= '0;
       lock_q <= '0;
-      mul_a_q <= '0;
-      mul_b_q <= '0;
+      mul_digit_q <= '0;
       mul_sum_q <= '0;
       done_q <= 1'b0;
       update_q <= '0;
+      status_pl_q <= '0;
+      status_cn0_valid_q <= 1'b0;
       events_q <= '0;
     end else begin
       done_q <= 1'b0;
+      num_check_q <= 1'b0;
+      den_check_q <= 1'b0;
+
+      // Signs of num and den, taken from T1 and T0 in the clock after each
+      if (num_check_q) begin
+        num_positive_q <= temp_q[1] > 0;
+      end
+      if (den_check_q) begin
+        den_positive_q <= temp_q[0] > 0;
+      end
+
       unique case (core_q)
         CORE_IDLE: begin
           if (start_i) begin
             core_q <= CORE_RUN;
             pc_q <= '0;
             active_q <= 1'b0;
-            state_q <= loaded;
-            clamp_low_q <= {1'b0, cfg_i.code_word} - {1'b0, cfg_i.code_word >> CodeClampShift};
-            clamp_high_q <= {1'b0, cfg_i.code_word} + {1'b0, cfg_i.code_word >> CodeClampShift};
             estimate_q <= cn0_on && ({1'b0, loaded.cn0_count} + 1'b1) == cn0_target;
           end
         end
         CORE_RUN: begin
           if (enabled && micro.op == UOP_MUL) begin
             if (!active_q) begin
-              mul_a_q   <= operand_a;
-              mul_b_q   <= mul_operand;
-              mul_sum_q <= '0;
+              mul_digit_q <= '0;
+              mul_sum_q   <= '0;
             end else begin
-              mul_a_q   <= mul_a_q <<< MulDigitW;
-              mul_b_q   <= mul_b_q >> MulDigitW;
-              mul_sum_q <= mul_next;
+              mul_digit_q <= mul_digit_q + 1'b1;
+              mul_sum_q   <= mul_next;
             end
           end
           if (enabled && (micro.op == UOP_MUL || micro.op == UOP_DIV)) begin
@@ -486,18 +557,17 @@ module mrj_trk_loops_core
             unique case (micro.dst)
               DST_T0:   temp_q[0] <= result;
               DST_T1:   temp_q[1] <= result;
-              DST_T2:   temp_q[2] <= result;
-              DST_T3:   temp_q[3] <= result;
-              DST_T4:   temp_q[4] <= result;
-              DST_F1:   state_q.f1 <= LoopStateW'(result);
-              DST_F2:   state_q.f2 <= LoopStateW'(result);
-              DST_C2:   state_q.c2 <= LoopStateW'(result);
+              DST_T2:   cn0_raw_q <= Cn0RawW'(result);
+              DST_NUM: begin
+                temp_q[1]   <= result;
+                num_check_q <= 1'b1;
+              end
+              DST_DEN: begin
+                temp_q[0]   <= result;
+                den_check_q <= 1'b1;
+              end
               DST_DW:   delta_q <= WordDeltaW'(result);
-              DST_WORD: word_q <= result;
-              DST_PL:   state_q.pl <= LockW'(result);
-              DST_SA:   state_q.sum_abs <= SumAbsW'(result);
-              DST_SQ:   state_q.sum_quad <= SumQuadW'(result);
-              DST_SW:   state_q.sum_power <= SumPowerW'(result);
+              DST_WORD: code_offset_q <= CodeOffsetW'(result);
               DST_CODE: code_q <= DiscW'(result);
               DST_LOCK: lock_q <= LockW'(result);
               default:  ;
@@ -506,7 +576,8 @@ module mrj_trk_loops_core
         end
         default: begin
           core_q <= CORE_IDLE;
-          state_q <= closing;
+          status_pl_q <= closing.pl;
+          status_cn0_valid_q <= closing.cn0_valid;
           events_q <= closing_events;
           update_q <= '{
               channel: interval_i.channel,
@@ -524,19 +595,34 @@ module mrj_trk_loops_core
     end
   end
 
-  assign busy_o   = core_q != CORE_IDLE;
-  assign done_o   = done_q;
+  assign busy_o = core_q != CORE_IDLE;
+  assign done_o = done_q;
   assign update_o = update_q;
-  assign state_o  = state_q;
-  assign events_o = events_q;
+  assign status_o = '{
+          channel: update_q.channel,
+          tag: update_q.tag,
+          mode: update_q.loop_state,
+          pl: status_pl_q,
+          cn0_valid: status_cn0_valid_q,
+          cn0: update_q.cn0,
+          ev_phase_lock: events_q.phase_lock,
+          ev_loss_of_lock: events_q.loss_of_lock
+      };
+
+  logic [CodeWordW-1:0] clamp_low;
+  logic [CodeWordW-1:0] clamp_high;
+  assign clamp_low  = cfg_i.code_word - (cfg_i.code_word >> CodeClampShift);
+  assign clamp_high = cfg_i.code_word + (cfg_i.code_word >> CodeClampShift);
 
   `MRJ_ASSERT(CoreNoStartWhileBusy, start_i |-> core_q == CORE_IDLE)
-  `MRJ_ASSERT(CoreInputsHeld, core_q != CORE_IDLE |-> $stable(interval_i) && $stable(state_i)
-                              && $stable(cfg_i) && $stable(profiles_i) && $stable(lock_cfg_i))
+  `MRJ_ASSERT(CoreInputsHeld, core_q != CORE_IDLE |-> $stable(interval_i) && $stable(cfg_i)
+                              && $stable(profiles_i) && $stable(lock_cfg_i))
+  `MRJ_ASSERT(CoreStateWritten, busy_o && $past(state_write_o) |-> state_i == $past(state_o))
+  `MRJ_ASSERT(CoreMulHeld, active_q && micro.op == UOP_MUL |-> $stable({operand_a, mul_operand}))
   `MRJ_ASSERT(CoreCordicIdleAtEnd, core_q == CORE_END |-> !cordic_busy)
   `MRJ_ASSERT(CoreDividerIdleAtEnd, core_q == CORE_END |-> !div_busy)
-  `MRJ_ASSERT(CodeWordClamped, core_q == CORE_END |-> CodeWordW'(clamp_low_q) <= code_word
-                               && code_word <= CodeWordW'(clamp_high_q))
+  `MRJ_ASSERT(CodeWordAboveClamp, core_q == CORE_END |-> code_word >= clamp_low)
+  `MRJ_ASSERT(CodeWordBelowClamp, core_q == CORE_END |-> code_word <= clamp_high)
   `MRJ_ASSERT_KNOWN(CoreDoneKnown, done_o)
 
 endmodule

@@ -55,14 +55,14 @@ module mrj_trk_loops_program
       7'd4: uop_o = uop(UOP_ADD, WHEN_CN0, DST_T0, SRC_T0, SRC_T1);
       7'd5: uop_o = uop(UOP_ADD, WHEN_CN0, DST_SW, SRC_SW, SRC_T0);
 
-      // C/N0 estimate: T3 num, T4 den, T2 the unclamped value
+      // C/N0 estimate: num in T1, den in T0, T2 the unclamped value
       7'd6:  uop_o = mul(WHEN_ESTIMATE, DST_T0, SRC_SA, MUL_SAME, COEF_KP0);
       7'd7:  uop_o = mul(WHEN_ESTIMATE, DST_T1, SRC_SQ_ABS, MUL_SAME, COEF_KP0);
       7'd8:  uop_o = uop(UOP_ADD, WHEN_ESTIMATE, DST_T0, SRC_T0, SRC_T1);
-      7'd9:  uop_o = uop(UOP_SUB, WHEN_ESTIMATE, DST_T3, SRC_T0, SRC_SW);
-      7'd10: uop_o = uop(UOP_SUB, WHEN_ESTIMATE, DST_T4, SRC_SW_K, SRC_T0);
-      7'd11: uop_o = uop(UOP_LG, WHEN_ESTIMATE, DST_T2, SRC_T3, SRC_ZERO);
-      7'd12: uop_o = uop(UOP_LG, WHEN_ESTIMATE, DST_T0, SRC_T4, SRC_ZERO);
+      7'd9:  uop_o = uop(UOP_SUB, WHEN_ESTIMATE, DST_NUM, SRC_T0, SRC_SW);
+      7'd10: uop_o = uop(UOP_SUB, WHEN_ESTIMATE, DST_DEN, SRC_SW_K, SRC_T0);
+      7'd11: uop_o = uop(UOP_LG, WHEN_ESTIMATE, DST_T2, SRC_T1, SRC_ZERO);
+      7'd12: uop_o = uop(UOP_LG, WHEN_ESTIMATE, DST_T0, SRC_T0, SRC_ZERO);
       7'd13: uop_o = uop(UOP_SUB, WHEN_ESTIMATE, DST_T2, SRC_T2, SRC_T0);
       7'd14: uop_o = mul(WHEN_ESTIMATE, DST_T2, SRC_T2, MUL_CN0_SCALE, COEF_KP0);
       7'd15: uop_o = mul(WHEN_ESTIMATE, DST_T0, SRC_EPOCHS, MUL_EPOCH_MS, COEF_KP0);
@@ -128,10 +128,9 @@ module mrj_trk_loops_program
       7'd63: uop_o = shr(UOP_MULK, WHEN_ALWAYS, DST_T1, SRC_T1, AMT_COEF, COEF_KC0);
       7'd64: uop_o = uop(UOP_ADD, WHEN_ALWAYS, DST_T1, SRC_C2, SRC_T1);
       7'd65: uop_o = shr(UOP_RSHR, WHEN_ALWAYS, DST_T1, SRC_T1, AMT_32, COEF_KP0);
-      7'd66: uop_o = uop(UOP_ADD, WHEN_ALWAYS, DST_T0, SRC_T0, SRC_T1);
-      7'd67: uop_o = uop(UOP_ADD, WHEN_ALWAYS, DST_WORD, SRC_W0, SRC_T0);
+      7'd66: uop_o = uop(UOP_ADD, WHEN_ALWAYS, DST_WORD, SRC_T0, SRC_T1);
 
-      7'd68:   uop_o = uop(UOP_WAIT_ALL, WHEN_ALWAYS, DST_NONE, SRC_ZERO, SRC_ZERO);
+      7'd67:   uop_o = uop(UOP_WAIT_ALL, WHEN_ALWAYS, DST_NONE, SRC_ZERO, SRC_ZERO);
       default: uop_o = uop(UOP_END, WHEN_ALWAYS, DST_NONE, SRC_ZERO, SRC_ZERO);
     endcase
   end
