@@ -5,8 +5,9 @@
 // flops. A fetch reads the state and the pending entry into one of two visit
 // slots, the lanes start from that slot at the visit's first word, which also
 // reads the sums, and the slot's pending entry follows every loop write until
-// the cut applies it. Records, loop overruns and the TIC measurements leave
-// through their own streams.
+// the cut applies it. The slot then holds the final state until the write-back.
+// Records, loop overruns and the TIC measurements leave through their own
+// streams.
 
 `include "mrj_assert.svh"
 
@@ -51,8 +52,7 @@ module mrj_trk_corr
   localparam int unsigned StatusDepth = 4;
   localparam int unsigned StatusCountW = $clog2(StatusDepth + 1);
   localparam int unsigned PhaseW = CodeChipW + CodeFracW + 1;
-  localparam int unsigned MulW = BlockPosW + 12;
-  localparam logic [MulW-1:0] InverseTwenty = MulW'(3277);
+  localparam int unsigned QuadW = 8;
   localparam logic signed [PhaseW-1:0] HalfChip = PhaseW'(1) << (CodeFracW - 1);
 
   typedef struct packed {
@@ -74,16 +74,26 @@ module mrj_trk_corr
     logic [Cn0W-1:0]      cn0;
   } pend_entry_t;
 
+  // Pending entry of a slot. A visit cuts at most once, from the fetched epoch
+  // to the next, so the target epoch is checked when the entry arrives.
+  typedef struct packed {
+    logic                 overrun;
+    logic [CarrW-1:0]     carr_word;
+    logic [CodeWordW-1:0] code_word;
+    trk_step_e            step;
+    trk_loop_state_e      loop_state;
+    logic [Cn0W-1:0]      cn0;
+  } slot_pend_t;
+
   typedef struct packed {
     logic [ChannelW-1:0]   channel;
     logic [RunTagW-1:0]    tag;
     logic                  first;
-    logic [BlockPosW-1:0]  position;
     logic                  measure;
     logic [LaneCountW-1:0] lanes;
     logic [LaneW-1:0]      skip;
     chan_entry_t           entry;
-    pend_entry_t           pend;
+    slot_pend_t            pend;
   } slot_t;
 
   // Pending entry as the lanes saw it in the cycle before
@@ -91,7 +101,10 @@ module mrj_trk_corr
     logic                slot;
     logic [ChannelW-1:0] channel;
     logic                valid;
-    pend_entry_t         pend;
+    logic                overrun;
+    trk_step_e           step;
+    trk_loop_state_e     loop_state;
+    logic [Cn0W-1:0]     cn0;
   } seen_t;
 
   typedef struct packed {
@@ -169,14 +182,19 @@ module mrj_trk_corr
     };
   end
 
-  // Write-back hold
-  logic [ChannelW-1:0] back_channel_q;
-  logic [RunTagW-1:0] back_tag_q;
-  chan_entry_t back_entry_q;
+  // Write-back hold in the slot of the visit that ended
+  logic back_slot_q;
+  logic [ChannelW-1:0] back_channel;
+  logic [RunTagW-1:0] back_tag;
+  chan_entry_t back_entry;
   logic back_state_q, back_sums_q;
   logic back_write;
+  slot_t [Slots-1:0] slot_q, slot_d;
 
-  assign back_write = access_i.write && back_tag_q == run_tag_q[access_i.write_channel];
+  assign back_channel = slot_q[back_slot_q].channel;
+  assign back_tag = slot_q[back_slot_q].tag;
+  assign back_entry = slot_q[back_slot_q].entry;
+  assign back_write = access_i.write && back_tag == run_tag_q[access_i.write_channel];
 
   // Channel RAM
   logic entry_req;
@@ -190,7 +208,7 @@ module mrj_trk_corr
   assign entry_addr = access_i.fetch ? access_i.fetch_channel
                     : access_i.write ? access_i.write_channel
                     : chan_start_i.channel;
-  assign entry_wdata = access_i.write ? back_entry_q : start_entry;
+  assign entry_wdata = access_i.write ? back_entry : start_entry;
 
   mrj_trk_ram_wide #(
       .Words(NumChannels),
@@ -229,7 +247,8 @@ module mrj_trk_corr
   // Visit command
   logic [LaneCountW-1:0] visit_lanes;
   logic [LaneW-1:0] visit_skip;
-  logic [MulW-1:0] visit_words;
+  logic [QuadW-1:0] visit_quad;
+  logic [4:0] visit_fifth;
 
   assign visit_ready_o = alive_q;
 
@@ -280,7 +299,6 @@ module mrj_trk_corr
   logic [NumChannels-1:0] pend_valid_q, pend_valid_d;
   seen_t seen_q, seen_d;
   write_t write_q, write_d;
-  slot_t [Slots-1:0] slot_q, slot_d;
   trk_lane_update_t lane_update;
   logic lane_cut;
   logic applied;
@@ -290,21 +308,28 @@ module mrj_trk_corr
   logic cut_overrun;
   logic replace_overrun;
   trk_nco_state_t lane_state;
+  logic state_valid;
+  slot_pend_t clock_pend;
+
+  assign clock_pend = slot_q[clock_slot].pend;
 
   always_comb begin
     seen_d = '{
         slot: clock_slot,
         channel: slot_q[clock_slot].channel,
         valid: pend_valid_q[slot_q[clock_slot].channel],
-        pend: slot_q[clock_slot].pend
+        overrun: clock_pend.overrun,
+        step: clock_pend.step,
+        loop_state: clock_pend.loop_state,
+        cn0: clock_pend.cn0
     };
     lane_update = '0;
     if (seen_d.valid) begin
       lane_update = '{
           valid: 1'b1,
-          carr_word: seen_d.pend.carr_word,
-          code_word: seen_d.pend.code_word,
-          step: seen_d.pend.step
+          carr_word: clock_pend.carr_word,
+          code_word: clock_pend.code_word,
+          step: clock_pend.step
       };
     end
   end
@@ -318,7 +343,7 @@ module mrj_trk_corr
 
   assign write_d = '{valid: update_write, channel: update_i.channel, replaced: replaced};
 
-  assign cut_overrun = applied && seen_q.pend.target_epoch != lane_state.epoch;
+  assign cut_overrun = applied && seen_q.overrun;
   assign replace_overrun = write_q.valid && write_q.replaced && !(applied && wrote_seen);
 
   always_comb begin
@@ -346,52 +371,77 @@ module mrj_trk_corr
     end
   end
 
-  // A start sample's lane is its position mod P, formed in the cycle after the
-  // fetch from the slot. For P = 20 we take the word as d x 3277 / 2^16, which
-  // is exact for every position of a block.
-  logic [BlockPosW-1:0] load_position;
-
+  // A start sample's lane is its position mod P. For P = 20 that is
+  // 4 x ((d / 4) mod 5) + d mod 4, and because 16 = 1 mod 5 the first term
+  // comes from the sum of the two hex digits of d / 4, at most 30.
   always_comb begin
-    load_position = slot_q[load_slot_q].position;
-    visit_words   = (MulW'(load_position) * InverseTwenty) >> 16;
+    visit_quad  = QuadW'(visit_i.first_sample >> 2);
+    visit_fifth = 5'(visit_quad[7:4]) + 5'(visit_quad[3:0]);
+    if (visit_fifth >= 5'd20) begin
+      visit_fifth = visit_fifth - 5'd20;
+    end
+    if (visit_fifth >= 5'd10) begin
+      visit_fifth = visit_fifth - 5'd10;
+    end
+    if (visit_fifth >= 5'd5) begin
+      visit_fifth = visit_fifth - 5'd5;
+    end
     unique case (rate_i)
-      RATE_20M46: visit_skip = LaneW'(MulW'(load_position) - MulW'(20) * visit_words);
-      RATE_4M092: visit_skip = LaneW'(load_position[1:0]);
-      default:    visit_skip = LaneW'(load_position[0]);
+      RATE_20M46: visit_skip = LaneW'({visit_fifth[2:0], visit_i.first_sample[1:0]});
+      RATE_4M092: visit_skip = LaneW'(visit_i.first_sample[1:0]);
+      default:    visit_skip = LaneW'(visit_i.first_sample[0]);
     endcase
-    if (!slot_q[load_slot_q].first) begin
+    if (!visit_i.first) begin
       visit_skip = '0;
     end
   end
 
   // Slots
+  function automatic slot_pend_t slot_pend(pend_entry_t pend, logic [EpochW-1:0] epoch);
+    slot_pend_t entry;
+    entry = '{
+        overrun: pend.target_epoch != epoch + 1'b1,
+        carr_word: pend.carr_word,
+        code_word: pend.code_word,
+        step: pend.step,
+        loop_state: pend.loop_state,
+        cn0: pend.cn0
+    };
+    return entry;
+  endfunction
+
   always_comb begin
     slot_d = slot_q;
 
     if (access_i.fetch) begin
-      slot_d[fetch_slot_q].channel  = visit_i.channel;
-      slot_d[fetch_slot_q].tag      = visit_i.tag;
-      slot_d[fetch_slot_q].first    = visit_i.first;
-      slot_d[fetch_slot_q].position = visit_i.first_sample;
-      slot_d[fetch_slot_q].measure  = visit_i.tic && (!visit_i.first || visit_i.first_sample == '0);
-      slot_d[fetch_slot_q].lanes    = visit_lanes;
+      slot_d[fetch_slot_q].channel = visit_i.channel;
+      slot_d[fetch_slot_q].tag     = visit_i.tag;
+      slot_d[fetch_slot_q].first   = visit_i.first;
+      slot_d[fetch_slot_q].measure = visit_i.tic && (!visit_i.first || visit_i.first_sample == '0);
+      slot_d[fetch_slot_q].lanes   = visit_lanes;
+      slot_d[fetch_slot_q].skip    = visit_skip;
     end
 
     if (load_q) begin
-      slot_d[load_slot_q].skip  = visit_skip;
       slot_d[load_slot_q].entry = entry_rdata;
-      slot_d[load_slot_q].pend  = pend_rdata;
+      slot_d[load_slot_q].pend  = slot_pend(pend_rdata, entry_rdata.state.epoch);
     end
 
     for (int slot = 0; slot < Slots; slot++) begin
       if (update_write && slot_q[slot].channel == update_i.channel) begin
-        slot_d[slot].pend = update_entry;
+        slot_d[slot].pend = slot_pend(update_entry, slot_d[slot].entry.state.epoch);
       end
     end
 
     if (applied) begin
-      slot_d[seen_q.slot].entry.loop_state = seen_q.pend.loop_state;
-      slot_d[seen_q.slot].entry.cn0        = seen_q.pend.cn0;
+      slot_d[seen_q.slot].entry.loop_state = seen_q.loop_state;
+      slot_d[seen_q.slot].entry.cn0        = seen_q.cn0;
+    end
+
+    // The fetched state is not read after the visit's first clock, so the
+    // final state takes its place until the write-back.
+    if (state_valid) begin
+      slot_d[active_slot_q].entry.state = lane_state;
     end
   end
 
@@ -429,8 +479,8 @@ module mrj_trk_corr
     end
   end
 
-  assign sums_write = sums_valid && back_tag_q == run_tag_q[back_channel_q];
-  assign sums_addr  = sums_read_q ? slot_q[active_slot_q].channel : back_channel_q;
+  assign sums_write = sums_valid && back_tag == run_tag_q[back_channel];
+  assign sums_addr  = sums_read_q ? slot_q[active_slot_q].channel : back_channel;
 
   mrj_trk_ram_wide #(
       .Words(NumChannels),
@@ -454,7 +504,6 @@ module mrj_trk_corr
   // Lanes
   trk_lane_visit_t lane_visit;
   logic lane_hold;
-  logic state_valid;
   logic sums_take;
   logic lane_record_valid;
   trk_record_t lane_record;
@@ -502,21 +551,14 @@ module mrj_trk_corr
 
   // Write-back hold, filled at the visit's end and written at the strobe. The
   // sums go straight into their own RAM when they leave the lanes.
-  always_ff @(posedge clk_i) begin
-    if (state_valid) begin
-      back_channel_q     <= slot_q[active_slot_q].channel;
-      back_tag_q         <= slot_q[active_slot_q].tag;
-      back_entry_q       <= slot_q[active_slot_q].entry;
-      back_entry_q.state <= lane_state;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      back_slot_q  <= 1'b0;
       back_state_q <= 1'b0;
       back_sums_q  <= 1'b0;
     end else begin
       if (state_valid) begin
+        back_slot_q  <= active_slot_q;
         back_state_q <= 1'b1;
         back_sums_q  <= 1'b0;
       end else if (access_i.write) begin
@@ -527,6 +569,30 @@ module mrj_trk_corr
       end
     end
   end
+
+`ifdef MRJ_ASSERTIONS_ON
+  // A fetch into the held slot before its write-back would lose the state, and
+  // a cut from an epoch other than the fetched one would miss the overrun check
+  logic back_lost_q;
+  logic fetched_epoch_q;
+  logic [EpochW-1:0] clock_epoch;
+
+  assign clock_epoch = first_word ? slot_q[lane_slot_q].entry.state.epoch : lane_state.epoch;
+
+  always_ff @(posedge clk_i) begin
+    fetched_epoch_q <= clock_epoch == slot_q[clock_slot].entry.state.epoch;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_lost_q <= 1'b0;
+    end else if (state_valid) begin
+      back_lost_q <= 1'b0;
+    end else if (load_q && load_slot_q == back_slot_q && back_state_q) begin
+      back_lost_q <= 1'b1;
+    end
+  end
+`endif
 
   // Record buffer. The stamp is the cycle in which the record is first
   // offered, which is the cycle sync takes it unless sync holds ready low. We
@@ -633,7 +699,7 @@ module mrj_trk_corr
   always_comb begin
     half_step = '0;
     if (seen_q.valid) begin
-      unique case (seen_q.pend.step)
+      unique case (seen_q.step)
         STEP_PLUS_HALF:  half_step = HalfChip;
         STEP_MINUS_HALF: half_step = -HalfChip;
         default:         half_step = '0;
@@ -647,7 +713,7 @@ module mrj_trk_corr
   assign phase_cut = phase - period + half_step;
   assign chip_step = ChipW'((phase + half_step) >>> CodeFracW);
   assign chip_wrap = ChipW'((phase + period) >>> CodeFracW);
-  assign cut_negative = seen_q.valid && seen_q.pend.step == STEP_MINUS_HALF
+  assign cut_negative = seen_q.valid && seen_q.step == STEP_MINUS_HALF
       && phase[PhaseW-1:CodeFracW] == period[PhaseW-1:CodeFracW] && !phase[CodeFracW-1];
 
   always_comb begin
@@ -668,11 +734,13 @@ module mrj_trk_corr
       meas_d.epoch = slot_q[active_slot_q].entry.state.epoch + 1'b1;
       meas_d.chip  = phase_cut[CodeFracW+:ChipW];
       meas_d.frac  = phase_cut[CodeFracW-1:0];
+      // The cut in the first clock has applied the update, so the NCOs hold
+      // its words
       if (seen_q.valid) begin
-        meas_d.loop_state = seen_q.pend.loop_state;
-        meas_d.cn0        = seen_q.pend.cn0;
-        meas_d.carr_word  = seen_q.pend.carr_word;
-        meas_d.code_word  = seen_q.pend.code_word;
+        meas_d.loop_state = seen_q.loop_state;
+        meas_d.cn0        = seen_q.cn0;
+        meas_d.carr_word  = lane_state.carr_word;
+        meas_d.code_word  = lane_state.code_word;
       end
       if (cut_negative) begin
         meas_d.epoch = slot_q[active_slot_q].entry.state.epoch;
@@ -706,6 +774,8 @@ module mrj_trk_corr
   assign meas_o = meas_q;
 
   // Assertions
+  `MRJ_STATIC_ASSERT(PositionInQuads, BlockPosW <= QuadW + 2)
+
   `MRJ_ASSERT_KNOWN(StartKnown, {chan_start_valid_i, chan_start_ready_o})
   `MRJ_ASSERT_KNOWN(UpdateKnown, {update_valid_i, update_ready_o})
   `MRJ_ASSERT_KNOWN(AccessKnown, {access_i.fetch, access_i.write})
@@ -722,7 +792,9 @@ module mrj_trk_corr
   `MRJ_ASSERT(RecordBufferFree, lane_record_valid |-> !record_full_q || record_ready_i)
   `MRJ_ASSERT(StatusNoOverflow, !status_full)
   `MRJ_ASSERT(WriteBackFilled, access_i.write |-> back_state_q && back_sums_q)
-  `MRJ_ASSERT(WriteBackChannel, access_i.write |-> access_i.write_channel == back_channel_q)
+  `MRJ_ASSERT(WriteBackChannel, access_i.write |-> access_i.write_channel == back_channel)
+  `MRJ_ASSERT(WriteBackSlotKept, access_i.write |-> !back_lost_q)
+  `MRJ_ASSERT(CutFromFetchedEpoch, lane_cut |-> fetched_epoch_q)
   `MRJ_ASSERT(StartNotWithAccess, start_take |-> !access_i.fetch && !access_i.write)
   `MRJ_ASSERT(ClockSlotLoaded, first_word |-> !(load_q && load_slot_q == lane_slot_q))
   `MRJ_ASSERT(SumsFilled, sums_take |-> $past(sums_fill_q))

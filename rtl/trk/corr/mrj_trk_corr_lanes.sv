@@ -42,14 +42,18 @@ module mrj_trk_corr_lanes
   localparam int unsigned TreeInputs = NumLanes + 1;
 
   typedef struct packed {
-    logic                valid;
-    logic                first;
-    logic                last;
-    logic                cut;
+    logic valid;
+    logic first;
+    logic last;
+    logic cut;
+    logic entry;
+  } beat_t;
+
+  typedef struct packed {
     logic [ChannelW-1:0] channel;
     logic [RunTagW-1:0]  tag;
     logic [EpochW-1:0]   epoch;
-  } beat_t;
+  } cut_t;
 
   // Visit settings, taken with the first word
   logic first_word;
@@ -73,8 +77,10 @@ module mrj_trk_corr_lanes
     far_q     <= far;
   end
 
-  // Clock c: aligner and NCOs
+  // Clock c: aligner and NCOs. Between visits the NCOs take the visit state in
+  // every cycle, so that the late word valid does not select their inputs.
   logic clock;
+  logic idle_q;
   logic clock_first;
   logic clock_last;
   logic [LaneCountW-1:0] avail;
@@ -107,7 +113,7 @@ module mrj_trk_corr_lanes
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clock_i        (clock),
-      .load_i         (clock_first),
+      .load_i         (idle_q),
       .state_i        (visit_i.state),
       .code_len_i     (visit_i.code_len),
       .avail_i        (avail),
@@ -124,17 +130,33 @@ module mrj_trk_corr_lanes
       .state_o        (state_o)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else if (clock) begin
+      idle_q <= clock_last;
+    end
+  end
+
+  // Record fields of the cuts in flight. Two entries suffice because a cut is
+  // never in a visit's last clock, so cuts are at least two clocks apart.
   beat_t beat0, beat1_q, beat2_q, beat3_q, beat4_q;
+  cut_t [1:0] cut_q;
+  logic cut_entry_q;
 
   assign beat0 = '{
           valid: clock,
           first: clock_first,
           last: clock_last,
           cut: cut,
-          channel: channel,
-          tag: tag,
-          epoch: epoch
+          entry: cut_entry_q
       };
+
+  always_ff @(posedge clk_i) begin
+    if (cut) begin
+      cut_q[cut_entry_q] <= '{channel: channel, tag: tag, epoch: epoch};
+    end
+  end
 
   logic [NumLanes-1:0] lane_valid1_q;
   logic [NumLanes-1:0][SampleW-1:0] sample1_q;
@@ -184,8 +206,9 @@ module mrj_trk_corr_lanes
     negate2_q <= negate;
   end
 
-  // Clocks c + 2 and c + 3: the trees. A negated product is the inverted value
-  // plus one, and the ones of all lanes enter the tree as one more operand.
+  // Clock c + 2: the trees, which register only their sums to save the flops
+  // of a middle level. A negated product is the inverted value plus one, and
+  // the ones of all lanes enter the tree as one more operand.
   logic signed [NumTaps-1:0][TreeW-1:0] tree_i, tree_q;
 
   for (genvar index = 0; index < NumTaps; index++) begin : g_tap
@@ -259,17 +282,19 @@ module mrj_trk_corr_lanes
   // Beat flags down the pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat1_q   <= '0;
-      beat2_q   <= '0;
-      beat3_q   <= '0;
-      beat4_q   <= '0;
-      restart_q <= 1'b0;
+      beat1_q     <= '0;
+      beat2_q     <= '0;
+      beat3_q     <= '0;
+      beat4_q     <= '0;
+      restart_q   <= 1'b0;
+      cut_entry_q <= 1'b0;
     end else begin
-      beat1_q   <= beat0;
-      beat2_q   <= beat1_q;
-      beat3_q   <= beat2_q;
-      beat4_q   <= beat3_q;
-      restart_q <= restart_d;
+      beat1_q     <= beat0;
+      beat2_q     <= beat1_q;
+      beat3_q     <= beat2_q;
+      beat4_q     <= beat3_q;
+      restart_q   <= restart_d;
+      cut_entry_q <= cut_entry_q ^ cut;
     end
   end
 
@@ -278,11 +303,11 @@ module mrj_trk_corr_lanes
   assign state_valid_o = beat1_q.valid && beat1_q.last;
   assign sums_valid_o = beat4_q.valid && beat4_q.last;
   assign sums_o = acc_q;
-  assign record_valid_o = beat4_q.valid && beat4_q.cut && beat4_q.epoch != '0;
+  assign record_valid_o = beat4_q.valid && beat4_q.cut && cut_q[beat4_q.entry].epoch != '0;
   assign record_o = '{
-          channel: beat4_q.channel,
-          tag: beat4_q.tag,
-          epoch: beat4_q.epoch,
+          channel: cut_q[beat4_q.entry].channel,
+          tag: cut_q[beat4_q.entry].tag,
+          epoch: cut_q[beat4_q.entry].epoch,
           stamp: '0,
           sums: acc_q
       };
@@ -297,8 +322,10 @@ module mrj_trk_corr_lanes
   `MRJ_ASSERT_KNOWN(SumsKnown, sums_valid_o ? sums_o : '0)
   `MRJ_ASSERT_KNOWN(FetchedSumsKnown, sums_take_o ? sums_i : '0)
   `MRJ_ASSERT(CutNotLast, beat0.cut |-> !beat0.last)
+  `MRJ_ASSERT(CutsApart, beat0.cut |-> !(beat1_q.valid && beat1_q.cut))
   `MRJ_ASSERT(RecordNotWithSums, !(record_valid_o && sums_valid_o))
   `MRJ_ASSERT(FirstAfterLast, beat0.first |-> !hold_o)
+  `MRJ_ASSERT(FirstWhenIdle, clock |-> clock_first == idle_q)
 
   `MRJ_COVER(RecordOut, record_valid_o)
   `MRJ_COVER(CutInFirstClock, beat0.cut && beat0.first)

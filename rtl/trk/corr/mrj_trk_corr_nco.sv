@@ -5,6 +5,8 @@
 // the lanes still in the current epoch form a prefix, so the clock takes the
 // prefix and the NCOs advance to the first lane it left. When that lane starts
 // a new epoch the clock is a cut, and the update is applied to the new state.
+// The carrier cycles and the chips left take each clock's advance one cycle
+// late, so their adders stay off the path through the lane phases.
 
 `include "mrj_assert.svh"
 
@@ -33,17 +35,26 @@ module mrj_trk_corr_nco
 
   localparam int unsigned LeftW = CodeChipW;
   localparam int unsigned FineW = 28;
+  localparam int unsigned AdvanceW = LaneChipW + 2;
 
   // State, with the chips left in the epoch in place of the prompt chip
-  logic [CarrW-1:0] cycles_q, cycles_d, cycles;
+  logic [CarrW-1:0] cycles_q, cycles_d, cycles, cycles_now;
+  logic signed [LaneChipW-1:0] cycles_step_q, cycles_step_d;
   logic [CarrW-1:0] phase_q, phase_d, phase;
   logic [CarrW-1:0] carr_word_q, carr_word_d, carr_word;
-  logic signed [LeftW-1:0] left_q, left_d, left;
+  logic signed [LeftW-1:0] left_q, left_d, left, left_now;
+  logic signed [AdvanceW-1:0] left_step_q, left_step_d;
+  logic left_wrap_q, left_wrap_d;
   logic [CodeFracW-1:0] frac_q, frac_d, frac;
   logic [CodeWordW-1:0] code_word_q, code_word_d, code_word;
   logic [EpochW-1:0] epoch_q, epoch_d, epoch;
   logic [ChipW-1:0] code_len_q, code_len;
   logic history_q, history_d, history;
+
+  // Advance of the clock before
+  assign cycles_now = cycles_q + CarrW'(cycles_step_q);
+  assign left_now = left_q - LeftW'(left_step_q)
+      + (left_wrap_q ? LeftW'(signed'({2'b00, code_len_q})) : '0);
 
   always_comb begin
     if (load_i) begin
@@ -57,10 +68,10 @@ module mrj_trk_corr_nco
       code_len  = code_len_i;
       history   = state_i.extra_history;
     end else begin
-      cycles    = cycles_q;
+      cycles    = cycles_now;
       phase     = phase_q;
       carr_word = carr_word_q;
-      left      = left_q;
+      left      = left_now;
       frac      = frac_q;
       code_word = code_word_q;
       epoch     = epoch_q;
@@ -178,22 +189,25 @@ module mrj_trk_corr_nco
 
   // Next state
   always_comb begin
-    cycles_d    = cycles;
-    phase_d     = phase;
-    carr_word_d = carr_word;
-    left_d      = left;
-    frac_d      = frac;
-    code_word_d = code_word;
-    epoch_d     = epoch;
+    cycles_d      = cycles;
+    cycles_step_d = '0;
+    phase_d       = phase;
+    carr_word_d   = carr_word;
+    left_d        = left;
+    left_step_d   = '0;
+    left_wrap_d   = 1'b0;
+    frac_d        = frac;
+    code_word_d   = code_word;
+    epoch_d       = epoch;
 
     if (clock_i) begin
-      cycles_d = cycles + CarrW'(signed'(carr_next[CarrLaneW-1:CarrW]));
-      phase_d  = carr_next[CarrW-1:0];
-      left_d   = left - advance;
-      frac_d   = code_next[CodeFracW-1:0] ^ {sigma != 2'sd0, {(CodeFracW - 1) {1'b0}}};
+      cycles_step_d = carr_next[CarrLaneW-1:CarrW];
+      phase_d       = carr_next[CarrW-1:0];
+      left_step_d   = AdvanceW'(advance);
+      frac_d        = code_next[CodeFracW-1:0] ^ {sigma != 2'sd0, {(CodeFracW - 1) {1'b0}}};
       if (cut_o) begin
-        left_d  = left - advance + LeftW'(signed'({2'b00, code_len}));
-        epoch_d = epoch + 1'b1;
+        left_wrap_d = 1'b1;
+        epoch_d     = epoch + 1'b1;
         if (update_i.valid) begin
           carr_word_d = update_i.carr_word;
           code_word_d = update_i.code_word;
@@ -203,15 +217,18 @@ module mrj_trk_corr_nco
   end
 
   always_ff @(posedge clk_i) begin
-    cycles_q    <= cycles_d;
-    phase_q     <= phase_d;
-    carr_word_q <= carr_word_d;
-    left_q      <= left_d;
-    frac_q      <= frac_d;
-    code_word_q <= code_word_d;
-    epoch_q     <= epoch_d;
-    code_len_q  <= code_len;
-    history_q   <= clock_i ? history_d : history;
+    cycles_q      <= cycles_d;
+    cycles_step_q <= cycles_step_d;
+    phase_q       <= phase_d;
+    carr_word_q   <= carr_word_d;
+    left_q        <= left_d;
+    left_step_q   <= left_step_d;
+    left_wrap_q   <= left_wrap_d;
+    frac_q        <= frac_d;
+    code_word_q   <= code_word_d;
+    epoch_q       <= epoch_d;
+    code_len_q    <= code_len;
+    history_q     <= clock_i ? history_d : history;
   end
 
   // Step of the chip window, one a clock
@@ -234,10 +251,10 @@ module mrj_trk_corr_nco
   always_comb begin
     state_o = '{
         extra_history: history_q,
-        carr_cycles: cycles_q,
+        carr_cycles: cycles_now,
         carr_phase: phase_q,
         carr_word: carr_word_q,
-        code_chip: LeftW'(signed'({2'b00, code_len_q})) - left_q,
+        code_chip: LeftW'(signed'({2'b00, code_len_q})) - left_now,
         code_frac: frac_q,
         code_word: code_word_q,
         epoch: epoch_q
@@ -250,7 +267,6 @@ module mrj_trk_corr_nco
   `MRJ_ASSERT(HistoryKept, clock_i && !history |-> advance >= 0)
   `MRJ_ASSERT(OneSelect, clock_i |-> $onehot(select))
   `MRJ_ASSERT(CutKeepsLaneLeft, cut_o |-> taken < avail_i)
-  `MRJ_ASSERT(LoadOnClock, load_i |-> clock_i)
 
   `MRJ_COVER(CutAtFirstLane, cut_o && taken == '0)
   `MRJ_COVER(CutStepPlus, cut_o && sigma == 2'sd1)

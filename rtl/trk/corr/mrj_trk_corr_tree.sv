@@ -1,4 +1,4 @@
-// Pipelined adder tree with one register after its middle level
+// Adder tree with its sum registered
 
 `include "mrj_assert.svh"
 
@@ -12,7 +12,6 @@ module mrj_trk_corr_tree #(
 );
 
   localparam int unsigned Levels = (Inputs > 1) ? $clog2(Inputs) : 1;
-  localparam int unsigned Middle = (Levels + 1) / 2;
 
   // Node i of a level sums operands i x 2^level to (i + 1) x 2^level - 1
   for (genvar level = 0; level < Levels; level++) begin : g_level
@@ -42,7 +41,7 @@ module mrj_trk_corr_tree #(
 
       assign value = left + right;
 
-      if (level + 1 == Middle) begin : g_register
+      if (level + 1 == Levels) begin : g_register
         always_ff @(posedge clk_i) begin
           node[index] <= value;
         end
