@@ -134,6 +134,8 @@ module mrj_trk_codegen_tables
 
   assign take_build = build_valid_i && build_ready_o;
 
+  logic [ResidueTables-1:0] table_busy;
+
   for (genvar table_index = 0; table_index < ResidueTables; table_index++) begin : g_table
     build_state_e build_state_q, build_state_d;
     logic [ChipW-1:0] prime_q;
@@ -220,9 +222,15 @@ module mrj_trk_codegen_tables
     );
 
     assign read_gnt_o[table_index] = stream_gnt[0];
+    // The builder shows its new prime in the cycle it finishes, one cycle
+    // before the state returns to idle, so the status counts that cycle as done
+    logic finished;
+
+    assign finished = build_state_q == BUILD_RUN && !building;
+    assign table_busy[table_index] = build_state_q != BUILD_IDLE;
     assign status_o[table_index] = '{
-            building: build_state_q != BUILD_IDLE,
-            valid: table_valid && build_state_q == BUILD_IDLE,
+            building: table_busy[table_index] && !finished,
+            valid: table_valid && (!table_busy[table_index] || finished),
             prime: table_prime
         };
 
@@ -234,7 +242,7 @@ module mrj_trk_codegen_tables
     `MRJ_COVER(BuildDone, build_state_q == BUILD_RUN && !building)
   end
 
-  assign build_ready_o = run_q && status_o[build_i.table_id].building == 1'b0;
+  assign build_ready_o = run_q && !table_busy[build_i.table_id];
 
   // Assertions
   `MRJ_ASSERT_KNOWN(ValidKnown, {build_valid_i, code_valid_i, code_rvalid_o})
