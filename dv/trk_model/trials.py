@@ -13,7 +13,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from mrj_trk_model import Engine, arith, program, signal, sources  # noqa: E402
+import trial_settings  # noqa: E402
+from mrj_trk_model import Engine, program, signal, sources  # noqa: E402
 
 CA_RATE = 2
 E1C_RATE = 1
@@ -47,18 +48,29 @@ TRUE_FREQ_HZ = 5.0
 TRUE_CODE_CA = 0.5
 TRUE_CODE_BOC = 0.15
 
+# The hold trials also probe the carrier every half second after the drop, independently of the lock detector
+PROBE_SECONDS = 0.5
+
 
 @dataclasses.dataclass
 class Scenario:
     name: str
     trials: int
     seconds: float
+    candidates: int = 1
+    spacing: float = 0.0
+    seeds: str = ""
 
 
+# The candidate scenarios start one channel a frequency on the signals of e1c, so they compare trial by trial
 SCENARIOS = {
     "ca": Scenario("C/A lock and bit sync, 38 dB-Hz", 200, 3.0),
     "e1c": Scenario("E1C lock and secondary sync, 38 dB-Hz", 200, 0.5),
     "hold": Scenario("C/A hold, 3 s at 38 dB-Hz, then 10 s at 30 dB-Hz and 100 Hz/s", 100, 13.0),
+    "e1c3": Scenario("E1C lock and secondary sync, 38 dB-Hz, three channels 125 Hz apart", 200, 0.5, candidates=3,
+                     spacing=125.0, seeds="e1c"),
+    "e1c4": Scenario("E1C lock and secondary sync, 38 dB-Hz, four channels 75 Hz apart", 200, 0.5, candidates=4,
+                     spacing=75.0, seeds="e1c"),
 }
 
 
@@ -79,12 +91,12 @@ def make_samples(count, fs, sat, levels, seed):
     return np.concatenate(parts)
 
 
-def first_event(result, name):
-    times = [t for _, event, t in result.events if event == name]
+def first_event(result, name, channel=0):
+    times = [t for number, event, t in result.events if event == name and number == channel]
     return times[0] if times else None
 
 
-def replica_error(result, sat, fs, code_len, after):
+def replica_error(result, sat, fs, code_len, after, channel=0):
     """Mean carrier error in hertz over AVERAGE_SECONDS from sample after, and the code error in chips at its end.
 
     The carrier word alone carries the PLL's proportional kick of a few hertz, so we compare the
@@ -93,7 +105,7 @@ def replica_error(result, sat, fs, code_len, after):
     first_period = int(np.floor(sat.position(START / fs) / code_len))
     entries = []
     for _, first, table in result.tics:
-        entry = table[0]
+        entry = table[channel]
         if entry.valid and first >= after and (not entries or first >= entries[0][0] + AVERAGE_SECONDS * fs):
             entries.append((first, entry))
             if len(entries) == 2:
@@ -110,6 +122,23 @@ def replica_error(result, sat, fs, code_len, after):
     return freq, code
 
 
+def phase_track(result, sat, fs, after):
+    """RMS carrier phase error in degrees, modulo the Costas half cycle, and half-cycle slips from sample after."""
+    offsets = []
+    for _, first, table in result.tics:
+        entry = table[0]
+        if entry.valid and first >= after:
+            replica = ((entry.carr_cycles << 32) + entry.carr_phase) / 2 ** 32
+            offsets.append(replica - carrier_phase(sat, first / fs))
+    if len(offsets) < 2:
+        return None, None
+    offsets = np.unwrap(2 * np.pi * (np.array(offsets) - offsets[0]), period=2 * np.pi * 2 ** 32) / (2 * np.pi)
+    centre = np.angle(np.mean(np.exp(4j * np.pi * offsets))) / (4 * np.pi)
+    halves = np.round(2 * (offsets - centre))
+    residual = offsets - centre - halves / 2
+    return float(360 * np.sqrt(np.mean(residual ** 2))), int(np.count_nonzero(np.diff(halves)))
+
+
 def carrier_phase(sat, t):
     return sat.carrier_phase + sat.doppler * t + 0.5 * sat.doppler_rate * t * t
 
@@ -118,7 +147,7 @@ def seconds_after_start(sample, fs):
     return None if sample is None else (sample - START) / fs
 
 
-def ca_trial(seed, seconds, hold, setup):
+def ca_trial(seed, seconds, hold, setup, settings):
     fs = program.RATE_HZ[CA_RATE]
     rng = np.random.default_rng(seed)
     prn = int(rng.integers(1, 33))
@@ -138,8 +167,8 @@ def ca_trial(seed, seconds, hold, setup):
         ops = program.ca_setup(CA_RATE, tic_period=TIC_BLOCKS)
         cfg = program.ca_config(prn, fs, doppler, phase, START, coh=10)
     else:
-        ops = program.trial_setup(CA_RATE, tic_period=TIC_BLOCKS)
-        cfg = program.ca_trial_config(prn, fs, doppler, phase, START)
+        ops = trial_settings.setup_ops(settings, CA_RATE, tic_period=TIC_BLOCKS)
+        cfg = trial_settings.ca_config(settings, prn, fs, doppler, phase, START)
     ops += program.config_ops(10, 0, cfg) + [program.start_op(11, 0)]
     result = Engine(channels=4).run(samples, ops)
 
@@ -167,6 +196,10 @@ def ca_trial(seed, seconds, hold, setup):
         outcome["losses"] = [seconds_after_start(t, fs) for t in losses if t >= drop]
         outcome["tracking_at_drop"] = bool(before) and before[-1].loop_state == 1
         outcome["bit_sync_at_drop"] = bit_sync is not None and bit_sync < drop
+        errors = [replica_error(result, sat, fs, 1023, drop + int(k * PROBE_SECONDS * fs))[0]
+                  for k in range(int(HOLD_SECONDS / PROBE_SECONDS))]
+        outcome["worst_freq_error"] = max((abs(e) for e in errors if e is not None), default=None)
+        outcome["phase_rms"], outcome["slips"] = phase_track(result, sat, fs, drop)
         freq, code = replica_error(result, sat, fs, 1023, int((seconds - 2 * AVERAGE_SECONDS) * fs))
         outcome["end_freq_error"] = None if freq is None else float(freq)
         outcome["end_code_error"] = None if code is None else float(code)
@@ -183,7 +216,12 @@ def e1c_codes():
     return chips, secondary
 
 
-def e1c_trial(seed, seconds):
+def e1c_trial(seed, seconds, settings, candidates=1, spacing=0.0):
+    """One E1C start, or one channel a candidate frequency, spacing apart and centred on the estimate.
+
+    Firmware keeps the candidate that reports SEC_SYNC first, or the first to report PHASE_LOCK when none
+    does, and the trial is counted on that channel.
+    """
     fs = program.RATE_HZ[E1C_RATE]
     chips, secondary = e1c_codes()
     code_len = program.E1C_CODE_LEN
@@ -196,24 +234,31 @@ def e1c_trial(seed, seconds):
     code_error = rng.uniform(-E1C_CODE_ERROR, E1C_CODE_ERROR)
     samples = make_samples(int(seconds * fs), fs, sat, [(np.inf, CN0)], seed)
 
-    ops = program.trial_setup(E1C_RATE, tic_period=TIC_BLOCKS) + program.code_ops(1, 0, chips, 0, secondary)
-    cfg = program.e1c_config(fs, sat.frequency(START / fs) + freq_error, sat.position(START / fs) + code_error,
-                             START)
-    ops += program.config_ops(10, 0, cfg) + [program.start_op(11, 0)]
-    result = Engine(channels=4).run(samples, ops)
+    ops = trial_settings.setup_ops(settings, E1C_RATE, tic_period=TIC_BLOCKS)
+    ops += program.code_ops(1, 0, chips, 0, secondary)
+    offsets = [spacing * (k - (candidates - 1) / 2) for k in range(candidates)]
+    for channel, offset in enumerate(offsets):
+        cfg = trial_settings.e1c_config(settings, fs, sat.frequency(START / fs) + freq_error + offset,
+                                        sat.position(START / fs) + code_error, START)
+        ops += program.config_ops(10, channel, cfg) + [program.start_op(11, channel)]
+    result = Engine(channels=max(4, candidates)).run(samples, ops)
 
-    lock = first_event(result, "PHASE_LOCK")
-    outcome = {"seed": seed, "freq_error": freq_error, "code_error": code_error,
+    synced = [(first_event(result, "SEC_SYNC", c), c) for c in range(candidates)]
+    locked = [(first_event(result, "PHASE_LOCK", c), c) for c in range(candidates)]
+    kept = min([x for x in synced if x[0] is not None] or [x for x in locked if x[0] is not None] or [(None, 0)])[1]
+
+    lock = first_event(result, "PHASE_LOCK", kept)
+    outcome = {"seed": seed, "freq_error": freq_error, "code_error": code_error, "kept_offset": offsets[kept],
                "lock": seconds_after_start(lock, fs)}
     if lock is not None:
-        freq, code = replica_error(result, sat, fs, code_len, lock + int(SETTLE_SECONDS * fs))
+        freq, code = replica_error(result, sat, fs, code_len, lock + int(SETTLE_SECONDS * fs), kept)
         outcome.update(settled_freq_error=None if freq is None else float(freq),
                        settled_code_error=None if code is None else float(code))
         outcome["true_lock"] = bool(freq is not None and abs(freq) < TRUE_FREQ_HZ and abs(code) < TRUE_CODE_BOC)
-    sec_sync = first_event(result, "SEC_SYNC")
+    sec_sync = first_event(result, "SEC_SYNC", kept)
     outcome["sec_sync"] = seconds_after_start(sec_sync, fs)
     if sec_sync is not None:
-        run = result.runs[0]
+        run = [r for r in result.runs if r.channel == kept][0]
         first_period = int(np.floor(sat.position(START / fs) / code_len))
         outcome["phase_ok"] = bool(run.sync.pos0 == (first_period + run.sync.epoch0) % program.E1C_SECONDARY_LEN)
         outcome["polarity"] = run.sync.polarity
@@ -221,13 +266,13 @@ def e1c_trial(seed, seconds):
 
 
 def one_trial(args):
-    key, seed, setup = args
+    key, seed, setup, settings = args
     scenario = SCENARIOS[key]
     begin = time.time()
-    if key == "e1c":
-        outcome = e1c_trial(seed, scenario.seconds)
+    if key.startswith("e1c"):
+        outcome = e1c_trial(seed, scenario.seconds, settings, scenario.candidates, scenario.spacing)
     else:
-        outcome = ca_trial(seed, scenario.seconds, key == "hold", setup)
+        outcome = ca_trial(seed, scenario.seconds, key == "hold", setup, settings)
     outcome["run_seconds"] = time.time() - begin
     return outcome
 
@@ -269,12 +314,16 @@ def summary(key, outcomes, wall):
                      f"wrong boundary {len(synced) - len(right)}")
         if right:
             lines.append(f"  bit sync time: largest {max(o['bit_sync'] for o in right):.2f} s")
-    elif key == "e1c":
+    elif key.startswith("e1c"):
         lines += lock_lines(outcomes, LOCK_SECONDS)
         synced = within(outcomes, "sec_sync", SEC_SYNC_SECONDS)
         right = [o for o in synced if o.get("phase_ok")]
         lines.append(f"  secondary sync within {SEC_SYNC_SECONDS * 1000:.0f} ms at the right phase: "
                      f"{share(len(right), total)}, wrong phase {len(synced) - len(right)}")
+        if scenario.candidates > 1:
+            offsets = sorted(set(o["kept_offset"] for o in outcomes))
+            kept = ", ".join(f"{sum(o['kept_offset'] == x for o in outcomes)} at {x:+.1f} Hz" for x in offsets)
+            lines.append(f"  channel kept: {kept}")
         near = [o for o in outcomes if abs(o["freq_error"]) < ALIAS_HZ]
         near_locked = [o for o in near if o.get("true_lock") and o["lock"] <= LOCK_SECONDS]
         near_right = [o for o in near if o in right]
@@ -290,6 +339,14 @@ def summary(key, outcomes, wall):
                      f"{sum(not (o['tracking_at_drop'] and o['bit_sync_at_drop']) for o in outcomes)}, "
                      f"with a loss of lock after the drop: {sum(bool(o['losses']) for o in outcomes)}, "
                      f"with a loss of lock before it: {sum(o['warm_up_losses'] > 0 for o in outcomes)}")
+        probed = [o["worst_freq_error"] for o in held if o.get("worst_freq_error") is not None]
+        if probed:
+            lines.append(f"  largest carrier error of the held trials at the half-second probes: {max(probed):.1f} Hz")
+        rms = [o["phase_rms"] for o in outcomes if o.get("phase_rms") is not None]
+        if rms:
+            lines.append(f"  carrier phase error after the drop: median RMS {np.median(rms):.1f} degrees, "
+                         f"half-cycle slips in {sum(o['slips'] > 0 for o in outcomes if o.get('slips') is not None)} "
+                         f"trials")
         cn0 = [o["end_cn0"] for o in outcomes]
         lines.append(f"  C/N0 read at the end: median {np.median(cn0):.1f} dB-Hz, lowest {min(cn0):.1f} dB-Hz")
     per_trial = np.mean([o["run_seconds"] for o in outcomes])
@@ -299,14 +356,21 @@ def summary(key, outcomes, wall):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--scenarios", default="ca,e1c,hold")
+    parser.add_argument("--scenarios", default="hold,ca,e1c,e1c3,e1c4")
     parser.add_argument("--trials", type=int, default=0, help="trials of each scenario, 0 for its own count")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--setup", choices=("tuned", "test"), default="tuned",
                         help="C/A profiles and lock settings: the tuned ones or those of the self-tests")
+    parser.add_argument("--settings", choices=tuple(trial_settings.SETS), default="second",
+                        help="tuned profiles and lock settings of trial_settings.py")
+    parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
+                        help="change one setting, such as ca_coh=5 or ca_track.pll=15")
     parser.add_argument("--record", help="file that takes one JSON line a trial")
     options = parser.parse_args()
+    settings = trial_settings.override(trial_settings.SETS[options.settings], options.set)
+    if options.setup == "tuned":
+        print(f"settings {options.settings} {' '.join(options.set)}".rstrip())
     record = open(options.record, "w") if options.record else None
     begin = time.time()
     with multiprocessing.Pool(options.jobs) as pool:
@@ -314,14 +378,15 @@ def main():
             count = options.trials or SCENARIOS[key].trials
             if count > SEED_STRIDE:
                 sys.exit(f"at most {SEED_STRIDE} trials a scenario, or their seeds overlap")
-            base = options.seed * 1_000_000 + list(SCENARIOS).index(key) * SEED_STRIDE
+            base = options.seed * 1_000_000 + list(SCENARIOS).index(SCENARIOS[key].seeds or key) * SEED_STRIDE
             start = time.time()
-            outcomes = pool.map(one_trial, [(key, base + i, options.setup) for i in range(count)])
+            outcomes = pool.map(one_trial, [(key, base + i, options.setup, settings) for i in range(count)])
             for line in summary(key, outcomes, time.time() - start):
                 print(line)
             if record:
                 for outcome in outcomes:
-                    record.write(json.dumps({"scenario": key, "setup": options.setup, **outcome}) + "\n")
+                    record.write(json.dumps({"scenario": key, "setup": options.setup, "settings": options.settings,
+                                                 "changes": options.set, **outcome}) + "\n")
     if record:
         record.close()
     print(f"total {time.time() - begin:.0f} s with {options.jobs} processes")
