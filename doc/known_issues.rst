@@ -174,22 +174,18 @@ Missed targets
        the rest in the two visit slots), seq 2,890 (2,048 in the start
        samples, which every boundary compares at once), loops 2,844 (1,879
        in the arithmetic core), sync 1,638 and codegen 1,626.
-   * - E1C phase lock within 300 ms in 61 of 200 trials (30.5%) and
-       secondary sync within 400 ms in 80 of 200 (40.0%), against the plan's
-       95% and 99% (``make trk-trials``)
+   * - E1C phase lock within 300 ms in 70 of 200 trials (35.0%) and
+       secondary sync within 400 ms in 80 of 200 (40.0%), one channel a
+       satellite, against the plan's 95% and 99% (``make trk-trials``, second
+       attempt)
      - Before secondary sync an E1C interval is one 4 ms epoch of unknown
        sign, so the frequency loop reads the frequency modulo 125 Hz, and a
-       start more than 62.5 Hz off locks 125 Hz away (95 of the 119 such
-       starts). Of the 81 starts within 62.5 Hz, 57 lock in time and 74
-       sync. No secondary phase was wrong in this run, but one false lock
-       found a wrong phase in an earlier, shorter run. The specification has
-       no fix yet. Firmware can start within 62.5 Hz or retry at 125 Hz.
-   * - C/A lock held for 10 s at 30 dB-Hz and 100 Hz/s in 89 of 100 trials,
-       against the plan's 95% (``make trk-trials``)
-     - The loops switch to the tracking profile at phase lock, but the
-       interval grows from 1 ms to 10 ms only at bit sync, so one phase-loop
-       bandwidth must serve both. 20 Hz was the best of the settings tried.
-       A third profile taken at bit sync would remove the conflict.
+       start more than 62.5 Hz off locks 125 Hz away (101 false locks). The
+       first attempt gave 61 and 80. Firmware that starts four channels
+       75 Hz apart and keeps the first to sync reaches secondary sync in 199
+       of 200 trials and lock in 176, with one sync at a wrong phase. Half-
+       epoch prompt sums that choose the alias gave 27 locks in 40 trials in
+       a changed copy of the model and are not specified.
 
 Not built yet
 ~~~~~~~~~~~~~
@@ -303,6 +299,11 @@ Open weaknesses
        that may be overwritten
      - At most two visits. Their channels are stopped, but a data word from
        such a visit can still be pushed.
+   * - Half-cycle slips at 30 dB-Hz
+     - In the hold trials 11 of 100 channels slipped 1 to 3 half cycles after
+       the drop with no loss of lock, which flips data bits, and 52 lost and
+       regained lock in the first 3 s, because the tracking profile taken at
+       phase lock still runs on 1 ms intervals until bit sync (T10).
    * - A record waits at the head of the epoch queue while its channel's
        secondary search is open
      - It then holds up the records of every channel behind it. The bounds

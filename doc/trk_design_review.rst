@@ -171,15 +171,22 @@ test suite.
        125 Hz, and the loop pulls to 125 Hz off the signal, where the phase
        loop also locks and raises ``PHASE_LOCK``.
      - missed target
-     - None in the specification yet. Firmware can start within 62.5 Hz or
-       retry 125 Hz away.
-     - ``make trk-trials`` (E1C lock in 61 of 200 trials)
+     - None in the specification. Firmware can start four channels 75 Hz
+       apart and keep the first to sync (secondary sync in 199 of 200
+       trials, lock in 176). Half-epoch prompt sums that choose the alias
+       were tried in a changed copy of the model only (27 locks in 40
+       trials).
+     - ``make trk-trials`` (one channel: lock 70 and secondary sync 80 of
+       200), a missed target in ``doc/known_issues.rst``
    * - T10
      - Found in the model's trials. A C/A channel switches to its tracking
        profile at phase lock, with 1 ms intervals, and its intervals grow to
        10 ms only at bit sync. No single phase-loop bandwidth keeps lock at
        30 dB-Hz and 100 Hz/s over both interval lengths.
      - missed target
-     - None yet. A third profile taken at bit sync would separate the two.
-     - ``make trk-trials`` (lock held in 89 of 100 trials)
+     - With 5-epoch intervals after bit sync, a 17.5 Hz tracking PLL and a
+       loss count of 40 the hold meets the plan. A third profile taken at
+       bit sync held 8 of 8 trials with no slips in a changed copy of the
+       model and is not specified.
+     - ``make trk-trials`` (lock held in 99 of 100 trials)
 
