@@ -1555,6 +1555,12 @@ they come. Every unit has ``clk_i`` and ``rst_ni`` (the synchronized reset).
      - seq
      - ``trk_block_t``
      - A block is complete: first sample index, TIC flag and buffer bank
+   * - input
+     - seq
+     - ``trk_block_open_t``
+     - First sample index of the block in progress, valid from the cycle after
+       the block's first strobe until its boundary and cleared by a ``RATE``
+       write
    * - ctrl
      - seq
      - ``trk_start_t``, stop channel

@@ -720,6 +720,13 @@ package mrj_trk_pkg;
     logic                    tic;
   } trk_block_done_t;
 
+  // Input to seq, the first sample of the block in progress once its first
+  // strobe has come
+  typedef struct packed {
+    logic                    valid;
+    logic [SampleCountW-1:0] first_sample;
+  } trk_block_open_t;
+
   // Code generator, LFSR sources
 
   localparam int unsigned LfsrStepsMax = 3;

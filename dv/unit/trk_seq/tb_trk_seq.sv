@@ -30,6 +30,7 @@ module tb_trk_seq;
   logic [SampleCountW-1:0] sample_count;
   logic [SampleCountW-1:0] block_count;
   trk_block_t block;
+  trk_block_open_t block_open;
   trk_lane_read_t read;
   logic word_valid;
   trk_lane_word_t word;
@@ -59,6 +60,7 @@ module tb_trk_seq;
       .sample_count_o(sample_count),
       .block_count_o (block_count),
       .block_o       (block),
+      .block_open_o  (block_open),
       .word_valid_o  (word_valid),
       .word_o        (word)
   );
@@ -68,6 +70,7 @@ module tb_trk_seq;
       .rst_ni            (rst_ni),
       .rate_i            (rate),
       .block_i           (block),
+      .block_open_i      (block_open),
       .start_valid_i     (start_valid),
       .start_i           (start),
       .stop_valid_i      (stop_valid),
@@ -96,6 +99,8 @@ module tb_trk_seq;
   int unsigned blocks;
   int unsigned cut_percent;
   int unsigned seed;
+  int unsigned rate_change;
+  int unsigned rate_starts;
   int unsigned rate_arg;
 
   int unsigned errors = 0;
@@ -185,6 +190,25 @@ module tb_trk_seq;
   bit late_delay[2][NumChannels];
   bit stopped_delay[2][NumChannels];
 
+  // At the first boundary after a RATE write the sequencer cannot know the
+  // block's first sample in advance. It decides the channels armed then one at
+  // a time after the boundary, so until the block's visits have ended and
+  // DecideCycles have passed their state may still read ARMED (STOPPING after
+  // a stop), their START_LATE and STOPPED pulses may come later than the
+  // reference's, and the last visit may go out with last = 0.
+  localparam int unsigned DecideCycles = 4 * NumChannels + 16;
+  bit first_after_write = 1'b0;
+  int unsigned loose_blocks[$];
+  bit decide_now[NumChannels];
+  bit decide_delay[2][NumChannels];
+  bit deciding[NumChannels];
+  int unsigned deciding_block[NumChannels];
+  bit deciding_closed[NumChannels];
+  int unsigned late_owed[NumChannels];
+  int unsigned stopped_owed[NumChannels];
+  int unsigned late_decisions = 0;
+  int unsigned late_closes = 0;
+
   int unsigned pending_visits = 0;
   bit last_word_now = 1'b0;
   bit flush_now = 1'b0;
@@ -209,6 +233,12 @@ module tb_trk_seq;
   // Monitor of the outputs of one cycle
   task automatic monitor();
     int unsigned lanes;
+    bit done_now;
+    int unsigned done_index;
+    bit closed_later;
+    bit waiting;
+    done_now = 1'b0;
+    done_index = 0;
     lanes = lanes_of(rate);
     last_word_now = 1'b0;
 
@@ -242,7 +272,9 @@ module tb_trk_seq;
         check(visit.first_sample == BlockPosW'(head.first_sample), $sformatf(
               "first sample %0d, expected %0d", visit.first_sample, head.first_sample));
         check(visit.tic == head.tic, "visit TIC flag");
-        check(visit.last == head.last || head.optional, "visit last flag");
+        closed_later = head.last && !visit.last && head.block inside {loose_blocks};
+        check(visit.last == head.last || head.optional || closed_later, "visit last flag");
+        if (head.last && !visit.last && !head.optional) late_closes++;
         check(cycle > blocks_seen[head.block].boundary_cycle, "visit before its boundary");
         check(access.fetch_channel == visit.channel, "fetch channel differs from the visit");
         check(outstanding[visit.channel] == 0, $sformatf(
@@ -337,6 +369,8 @@ module tb_trk_seq;
       if (done_expected.size() > 0) begin
         int unsigned index;
         index = done_expected.pop_front();
+        done_now = 1'b1;
+        done_index = index;
         check(block_done.first_sample == blocks_seen[index].first_sample,
               "block done first sample");
         check(block_done.tic == blocks_seen[index].tic, "block done TIC flag");
@@ -358,16 +392,53 @@ module tb_trk_seq;
 
     // Channel table, two cycles behind the reference
     for (int channel = 0; channel < int'(NumChannels); channel++) begin
-      check(state[channel] == state_delay[1][channel], $sformatf(
+      if (decide_delay[1][channel]) begin
+        deciding[channel] = 1'b1;
+        deciding_block[channel] = blocks_seen.size() - 1;
+        deciding_closed[channel] = 1'b0;
+      end
+      if (deciding[channel]) begin
+        if (late_delay[1][channel]) late_owed[channel]++;
+        if (stopped_delay[1][channel]) stopped_owed[channel]++;
+        waiting = state[channel] == CH_ARMED || state[channel] == CH_STOPPING;
+        check(state[channel] == state_delay[1][channel] || waiting, $sformatf(
+              "channel %0d state %0d while deciding", channel, state[channel]));
+        if (start_late[channel]) begin
+          check(late_owed[channel] > 0, $sformatf("channel %0d START_LATE", channel));
+          if (late_owed[channel] > 0) late_owed[channel]--;
+          if (!late_delay[1][channel]) late_decisions++;
+        end
+        if (stopped[channel]) begin
+          check(stopped_owed[channel] > 0, $sformatf("channel %0d STOPPED", channel));
+          if (stopped_owed[channel] > 0) stopped_owed[channel]--;
+        end
+      end else begin
+        check(
+            state[channel] == state_delay[1][channel], $sformatf(
             "channel %0d state %0d, expected %0d", channel, state[channel], state_delay[1][channel]
             ));
+        check(start_late[channel] == late_delay[1][channel], $sformatf(
+              "channel %0d START_LATE", channel));
+        check(stopped[channel] == stopped_delay[1][channel], $sformatf(
+              "channel %0d STOPPED", channel));
+      end
       check(tag[channel] == RunTagW'(tag_delay[1][channel]), $sformatf("channel %0d tag", channel));
-      check(start_late[channel] == late_delay[1][channel], $sformatf(
-            "channel %0d START_LATE", channel));
-      check(stopped[channel] == stopped_delay[1][channel], $sformatf("channel %0d STOPPED", channel
-            ));
       if (start_late[channel]) late_events++;
       if (stopped[channel]) stop_events++;
+    end
+
+    // Decisions end with the block's visits and DecideCycles after the
+    // boundary, with the pulses of this cycle
+    for (int channel = 0; channel < int'(NumChannels); channel++) begin
+      if (done_now && deciding[channel] && deciding_block[channel] <= done_index) begin
+        deciding_closed[channel] = 1'b1;
+      end
+      if (deciding[channel] && deciding_closed[channel]
+          && cycle >= blocks_seen[deciding_block[channel]].boundary_cycle + DecideCycles) begin
+        check(late_owed[channel] == 0 && stopped_owed[channel] == 0, $sformatf(
+              "channel %0d decided after its block's visits", channel));
+        deciding[channel] = 1'b0;
+      end
     end
 
     if (overrun) overruns_seen++;
@@ -389,6 +460,7 @@ module tb_trk_seq;
     for (int channel = 0; channel < int'(NumChannels); channel++) begin
       late_now[channel] = 1'b0;
       stopped_now[channel] = 1'b0;
+      decide_now[channel] = 1'b0;
     end
 
     if (seek_valid && seek.tag == RunTagW'(ref_tag[seek.channel]) && ref_state[seek.channel] == CH_ARMED) begin
@@ -422,6 +494,7 @@ module tb_trk_seq;
       ref_position  = 0;
       ref_tic_count = 0;
       rate_writes++;
+      first_after_write = 1'b1;
     end
     if (tic_write) begin
       ref_tic_count = 0;
@@ -450,6 +523,8 @@ module tb_trk_seq;
       tag_delay[1][channel] = tag_delay[0][channel];
       late_delay[1][channel] = late_delay[0][channel];
       stopped_delay[1][channel] = stopped_delay[0][channel];
+      decide_delay[1][channel] = decide_delay[0][channel];
+      decide_delay[0][channel] = decide_now[channel];
       state_delay[0][channel] = ref_state[channel];
       tag_delay[0][channel] = ref_tag[channel];
       late_delay[0][channel] = late_now[channel];
@@ -503,6 +578,7 @@ module tb_trk_seq;
         distance = ref_start[channel] - ref_first;
         case (ref_state[channel])
           CH_ARMED: begin
+            decide_now[channel] = first_after_write;
             if (distance < block_samples && ref_seek[channel]) begin
               ref_state[channel] = CH_RUNNING;
               ref_start[channel] = distance;
@@ -546,6 +622,8 @@ module tb_trk_seq;
         ref_start[channel] = 32'hFFFF_FFFF;
       end
     end
+    if (first_after_write) loose_blocks.push_back(ref_blocks);
+    first_after_write = 1'b0;
     blocks_seen.push_back(info);
     done_expected.push_back(ref_blocks);
     ref_blocks++;
@@ -618,10 +696,20 @@ module tb_trk_seq;
       bit idle;
       idle = 1'b1;
       for (int channel = 0; channel < int'(NumChannels); channel++) begin
-        if (ref_state[channel] != CH_STOPPED) idle = 1'b0;
+        if (ref_state[channel] != CH_STOPPED || state[channel] != CH_STOPPED) idle = 1'b0;
       end
       rate_write = idle;
       tic_write  = !idle;
+      // With +rate_change a RATE write outside a strobe cycle also moves the rate
+      if (rate_write && rate_change && !sample_valid) begin
+        rate = rate == RATE_2M046 ? RATE_4M092 : RATE_2M046;
+        strobe_wait = period_of(rate);
+      end
+      // With +rate_starts a channel is started right behind the RATE write,
+      // before the restarted block has its first sample
+      if (rate_write && rate_starts && stop_at == 0) begin
+        start_queue.push_back($urandom_range(NumChannels - 1));
+      end
     end
 
     // Seeks finish, one a cycle, a later one moves to the next cycle
@@ -641,7 +729,9 @@ module tb_trk_seq;
     if (start_queue.size() > 0) begin
       int unsigned channel;
       channel = start_queue[0];
-      if (ref_state[channel] == CH_STOPPED && !(aligned_start && !boundary_next)) begin
+      // Ctrl starts a channel only once the sequencer shows it stopped
+      if (ref_state[channel] == CH_STOPPED && state[channel] == CH_STOPPED
+          && !(aligned_start && !boundary_next)) begin
         int unsigned choice;
         void'(start_queue.pop_front());
         start_valid = 1'b1;
@@ -725,6 +815,8 @@ module tb_trk_seq;
     if (!$value$plusargs("cut=%d", cut_percent)) cut_percent = 50;
     if (!$value$plusargs("rate=%d", rate_arg)) rate_arg = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rate_change=%d", rate_change)) rate_change = 0;
+    if (!$value$plusargs("rate_starts=%d", rate_starts)) rate_starts = 0;
     void'($urandom(seed));
     rate = trk_rate_e'(rate_arg);
     tic_period = 3;
@@ -745,7 +837,12 @@ module tb_trk_seq;
         tag_delay[stage][channel] = 0;
         late_delay[stage][channel] = 1'b0;
         stopped_delay[stage][channel] = 1'b0;
+        decide_delay[stage][channel] = 1'b0;
       end
+      deciding[channel] = 1'b0;
+      deciding_closed[channel] = 1'b0;
+      late_owed[channel] = 0;
+      stopped_owed[channel] = 0;
     end
     for (int index = 0; index < int'(channels); index++) begin
       if (mode != "churn") start_queue.push_back(spread(index));
@@ -783,6 +880,8 @@ module tb_trk_seq;
     for (int channel = 0; channel < int'(NumChannels); channel++) begin
       check(outstanding[channel] == 0, $sformatf("channel %0d never written back", channel));
       check(state[channel] == CH_STOPPED, $sformatf("channel %0d not stopped at the end", channel));
+      check(late_owed[channel] == 0 && stopped_owed[channel] == 0, $sformatf(
+            "channel %0d never decided", channel));
     end
     check(visits_seen > 0, "no visit seen");
     if (mode == "tight")
@@ -795,6 +894,8 @@ module tb_trk_seq;
     $display(
         "overruns %0d, longest block of visits %0d cycles, first visits right after the block before %0d",
         overruns_seen, max_span, next_in_tail);
+    $display("START_LATE after the reference's cycle %0d, last visits sent with last = 0 %0d",
+             late_decisions, late_closes);
     $display("RATE writes %0d, TIC_PERIOD writes %0d", rate_writes, tic_writes);
     $display("stops in the boundary cycle that starts the channel %0d", start_stop_same);
     $display("shortest time from a write-back to the same channel's next fetch %0d cycles",

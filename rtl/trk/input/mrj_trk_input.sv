@@ -11,21 +11,22 @@
 module mrj_trk_input
   import mrj_trk_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              sample_valid_i,
-    input  logic           [     SampleW-1:0] sample_i,
-    input  trk_rate_e                         rate_i,
-    input  logic           [  TicPeriodW-1:0] tic_period_i,
-    input  logic                              rate_write_i,
-    input  logic                              tic_write_i,
-    input  trk_lane_read_t                    read_i,
-    input  logic                              flush_i,
-    output logic           [SampleCountW-1:0] sample_count_o,
-    output logic           [SampleCountW-1:0] block_count_o,
-    output trk_block_t                        block_o,
-    output logic                              word_valid_o,
-    output trk_lane_word_t                    word_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               sample_valid_i,
+    input  logic            [     SampleW-1:0] sample_i,
+    input  trk_rate_e                          rate_i,
+    input  logic            [  TicPeriodW-1:0] tic_period_i,
+    input  logic                               rate_write_i,
+    input  logic                               tic_write_i,
+    input  trk_lane_read_t                     read_i,
+    input  logic                               flush_i,
+    output logic            [SampleCountW-1:0] sample_count_o,
+    output logic            [SampleCountW-1:0] block_count_o,
+    output trk_block_t                         block_o,
+    output trk_block_open_t                    block_open_o,
+    output logic                               word_valid_o,
+    output trk_lane_word_t                     word_o
 );
 
   localparam int unsigned LowLanes = (NumLanes < 16) ? NumLanes : 16;
@@ -65,6 +66,7 @@ module mrj_trk_input
   logic [TicPeriodW-1:0] tic_count_q;
   logic tic_block_q;
   trk_block_t block_q;
+  logic open_q;
   logic counted_q;
   logic [SampleCountW-1:0] sample_index;
   logic block_start;
@@ -86,6 +88,7 @@ module mrj_trk_input
       counted_q      <= 1'b0;
       block_count_q  <= '0;
       first_q        <= '0;
+      open_q         <= 1'b0;
       tic_count_q    <= '0;
       tic_block_q    <= 1'b0;
       block_q        <= '0;
@@ -112,6 +115,7 @@ module mrj_trk_input
       // TIC blocks
       if (block_start) begin
         first_q     <= sample_index;
+        open_q      <= 1'b1;
         tic_block_q <= 1'b0;
         if (tic_period_i != '0) begin
           if (tic_count_q + 1'b1 == tic_period_i) begin
@@ -128,6 +132,7 @@ module mrj_trk_input
         block_count_q <= block_count_q + 1'b1;
       end
       if (block_end) begin
+        open_q  <= 1'b0;
         bank_q  <= ~bank_q;
         block_q <= '{valid: 1'b1, first_sample: first_q, tic: tic_block_q, bank: bank_q};
       end
@@ -136,6 +141,7 @@ module mrj_trk_input
       if (rate_write_i) begin
         lane_q <= '0;
         word_q <= '0;
+        open_q <= 1'b0;
       end
       if (rate_write_i || tic_write_i) begin
         tic_count_q <= '0;
@@ -146,6 +152,7 @@ module mrj_trk_input
   assign sample_count_o = sample_index;
   assign block_count_o  = block_count_q;
   assign block_o        = block_q;
+  assign block_open_o   = '{valid: open_q, first_sample: first_q};
 
   // Sample buffer writes, one sample under its lane's bit mask. The write
   // goes a cycle after the strobe, to keep the port off the buffer's fan-out.

@@ -75,6 +75,7 @@ module mrj_trk_top
 
   // Blocks and visits
   trk_block_t block;
+  trk_block_open_t block_open;
   logic block_done_valid;
   trk_block_done_t block_done;
   logic visit_valid;
@@ -156,6 +157,7 @@ module mrj_trk_top
       .sample_count_o(sample_count),
       .block_count_o (block_count),
       .block_o       (block),
+      .block_open_o  (block_open),
       .word_valid_o  (word_valid),
       .word_o        (word)
   );
@@ -165,6 +167,7 @@ module mrj_trk_top
       .rst_ni            (rst_n),
       .rate_i            (rate),
       .block_i           (block),
+      .block_open_i      (block_open),
       .start_valid_i     (start_valid),
       .start_i           (start),
       .stop_valid_i      (stop_valid),
