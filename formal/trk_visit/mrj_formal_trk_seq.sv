@@ -7,17 +7,18 @@ module mrj_formal_trk_seq
 #(
     parameter bit Spaced = 1'b1
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input trk_rate_e                     rate_i,
-    input trk_block_t                    block_i,
-    input logic                          start_valid_i,
-    input trk_start_t                    start_i,
-    input logic                          stop_valid_i,
-    input logic           [ChannelW-1:0] stop_channel_i,
-    input logic                          seek_done_valid_i,
-    input trk_seek_done_t                seek_done_i,
-    input logic                          flush_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input trk_rate_e                      rate_i,
+    input trk_block_t                     block_i,
+    input trk_block_open_t                block_open_i,
+    input logic                           start_valid_i,
+    input trk_start_t                     start_i,
+    input logic                           stop_valid_i,
+    input logic            [ChannelW-1:0] stop_channel_i,
+    input logic                           seek_done_valid_i,
+    input trk_seek_done_t                 seek_done_i,
+    input logic                           flush_i
 );
 
   `MRJ_RESET_FIRST
@@ -56,6 +57,7 @@ module mrj_formal_trk_seq
       .rst_ni            (rst_ni),
       .rate_i            (rate_i),
       .block_i           (block_i),
+      .block_open_i      (block_open_i),
       .start_valid_i     (start_valid_i),
       .start_i           (start_i),
       .stop_valid_i      (stop_valid_i),
@@ -83,6 +85,7 @@ module mrj_formal_trk_seq
   ) u_checks (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .start_valid_i     (start_valid_i),
       .access_i          (access),
       .block_valid_i     (block_i.valid),
       .listed_i          (u_seq.running | u_seq.may_start_next),

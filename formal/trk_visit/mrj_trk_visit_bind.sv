@@ -13,6 +13,7 @@ bind mrj_trk_seq mrj_trk_visit_checks #(
 ) u_visit_checks (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .start_valid_i     (start_valid_i),
     .access_i          (access_o),
     .block_valid_i     (block_i.valid),
     .listed_i          (running | may_start_next),

@@ -5,10 +5,12 @@
 module mrj_trk_visit_checks
   import mrj_trk_pkg::*;
 #(
-    parameter bit Spaced = 1'b1
+    parameter bit Spaced = 1'b1,
+    parameter int unsigned StartGap = 26
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
+    input logic                                start_valid_i,
     input trk_state_access_t                   access_i,
     input logic                                block_valid_i,
     input logic              [NumChannels-1:0] listed_i,
@@ -73,6 +75,7 @@ module mrj_trk_visit_checks
   logic [$clog2(NumChannels+1)-1:0] listed_count_q;
   logic [$clog2(NumChannels+1)-1:0] listed_count;
   logic [$clog2(NumChannels+1)-1:0] visits_q;
+  logic [AgeW-1:0] since_start_q;
 
   always_comb begin
     listed_count = '0;
@@ -90,8 +93,15 @@ module mrj_trk_visit_checks
       listed_count_q <= '0;
       visits_q       <= '0;
       flush_q        <= 1'b0;
+      since_start_q  <= '1;
     end else begin
       flush_q <= flush_i;
+      if (start_valid_i) begin
+        since_start_q <= AgeW'(1);
+      end else if (since_start_q != '1) begin
+        since_start_q <= since_start_q + 1'b1;
+      end
+
       if (block_valid_i) begin
         waiting_q <= 1'b1;
         count_q <= CountW'(1);
@@ -126,6 +136,11 @@ module mrj_trk_visit_checks
              !rst_ni || !access_i.write || outstanding_q[access_i.write_channel] != '0)
 
   if (Spaced) begin : g_spaced
+    // Starts no closer than ctrl issues them. A start ends its APB access
+    // only after the configuration reads, the checks and the offer to the
+    // four units, and the next access needs a setup cycle, so 26 cycles.
+    `MRJ_ASSUME(StartAfterStart, !rst_ni || !start_valid_i || 32'(since_start_q) >= StartGap)
+
     // Blocks no closer than the sample strobes allow
     `MRJ_ASSUME(BlockAfterVisits,
                 !rst_ni || !block_valid_i || (!waiting_q && 32'(gap_q) >= BlockGap))
@@ -152,6 +167,7 @@ module mrj_trk_visit_checks
   end
 
   logic unused_flush;
-  assign unused_flush = ^{flush_i, flush_allowed_i, flush_q, overrun_i, age_q, limit_q, count_q};
+  assign unused_flush = ^{start_valid_i, since_start_q, flush_i, flush_allowed_i, flush_q,
+                          overrun_i, age_q, limit_q, count_q};
 
 endmodule
