@@ -201,10 +201,13 @@ Not built yet
        because two survived their tests: M47 (the lane pointer after a
        visit's flush, which the next visit's first word overwrites) and M48
        (a flag read only by an assertion). Both look equivalent in the
-       engine but not in their module alone, and both waivers of the table
-       are taken (M40 and M50). The other tracking shares (25 rows, 23
-       killed, 2 waived) run in CI. M52 survived until
-       ``trk_top_ca_coherent`` ran 10-epoch coherent intervals at the top.
+       engine but not in their module alone. Both survived again after this
+       round's corr changes. One waiver of the table is taken (M50). M40 was
+       waived too until the code generator's stream tests caught it, so one
+       waiver is free, but a share with two survivors still cannot join. The
+       other tracking shares run in CI. The rows whose lines were rewritten
+       this round (M37, M43, M55) left the table and were drawn again (M63
+       to M65).
    * - The runner's equivalence step reported M43 as proved
      - M43 makes memory-code reads return zero, which is not equivalent,
        yet eqy's simple strategy on the formal build passed it. The new test
@@ -288,9 +291,6 @@ Open weaknesses
      - Sync takes 33 more cycles for each, so 64 of them take about 4,700
        cycles, more than a block but within the 20,000-cycle bound on an
        item's time in flight.
-   * - The sequencer keeps every channel's start sample in flip-flops
-     - 2,048 of its 2,890 flip-flops, because every boundary compares all of
-       them at once.
    * - The sample input's 33-word flop array can be read past its end in
        the elaboration check's view
      - ``make elab`` warns on the read in ``mrj_ram_sp_mask``. The reads are
@@ -317,6 +317,16 @@ Open weaknesses
        (``StageNeverOverrun``, ``SetupAfterDone``). No top-level case makes
        a push meet a pop's read, so the staging path is reached in no
        committed test.
+   * - ``mrj_trk_seq.sv`` holds about 700 lines of logic, past the team's
+       guide of about 600 for a split
+     - The start-sample reads, probe, opening and places would make a
+       submodule, but the proofs cut three of their signals by name, so the
+       split waits for a change of the proof harness with it.
+   * - The model does not time table builds
+     - ``RESIDUE``, ``TABLE0`` and ``TABLE1`` reads during a build and the
+       refusals of Weil starts during a build are filled in by the case
+       generator (``gen_trk_table_cases.py``), which takes reads one or two
+       samples after a build write to fall inside the build.
    * - A 2-bit run tag can wrap
      - Four starts of one channel within about 20,000 cycles could let an old
        item through. The specification states this as a rule for firmware.
