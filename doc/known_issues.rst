@@ -165,15 +165,29 @@ Missed targets
 
    * - Item
      - Reason
-   * - 19,286 flip-flops in the product build against the plan's 12,000
-       (``make synth``)
-     - Measured once, with no reduction tried yet. Synthesized unit by unit,
-       ctrl has 5,331 (2,304 in the data FIFO, whose three registers answer
-       without wait states, 704 in the per-channel slot copies, 616 in the
-       profiles and 512 event bits), corr 3,688 (1,579 in the lanes, most of
-       the rest in the two visit slots), seq 2,890 (2,048 in the start
-       samples, which every boundary compares at once), loops 2,844 (1,879
-       in the arithmetic core), sync 1,638 and codegen 1,626.
+   * - 16,695 flip-flops in the product build against the plan's 12,000
+       (``make synth``, after two attempts)
+     - The first measurement gave 19,286. The first attempt moved ctrl's data
+       FIFO words into a RAM with a registered head and packed its slot
+       copies (ctrl alone 5,331 to 3,276), and moved seq's start samples into
+       a RAM read one channel at a time (seq alone 2,890 to 1,199). The
+       second kept corr's write-back state in its visit slot and narrowed its
+       copies (corr 3,686 to 3,066) and let the loops' core update one copy
+       of the loop state in place (loops 2,844 to 1,859). The Weil and
+       memory-code streams (codegen 1,626 to 3,271) and the secondary
+       matcher (sync 1,638 to 2,659) added about 2,700 in the same round.
+       What is left in ctrl must answer without wait states or is smaller
+       than a macro (616 in the profiles, 512 event bits, 576 in the slot
+       copies), corr holds two visit slots (T7), and codegen's read-ahead
+       streams hold up to 48 chips each.
+   * - 348,160 bits of SRAM in 48 macros in the product build against the
+       plan's 327,680 (``make synth``, measured once)
+     - The residue tables (32,768 bits, in the plan's table) and the RAMs of
+       this round (seq's start samples, ctrl's data FIFO and the matcher's
+       searches, each a 64 x 64 macro of which the start samples and the
+       FIFO use half) took the total past the budget. No reduction was tried
+       yet. The lines above the plan's are listed under "Memories above the
+       plan's lines".
    * - E1C phase lock within 300 ms in 70 of 200 trials (35.0%) and
        secondary sync within 400 ms in 80 of 200 (40.0%), one channel a
        satellite, against the plan's 95% and 99% (``make trk-trials``, second
@@ -258,20 +272,21 @@ Open weaknesses
        written yet (restarts, refusals, overruns, FIFO overflow, measurement
        corner cases). ``make coverage`` lists them in its exclusions with
        this reason.
-   * - Little setup margin in several tracking units
-     - Synthesized alone at the slow corner, the lanes meet 81.84 MHz by
-       +0.03 ns, the sequencer by +0.02 ns, sync by +0.04 ns, loops by
-       +0.06 ns and ctrl by +0.08 ns (layout estimates). The whole product
-       build meets it by +0.26 ns.
-   * - A loop update takes up to 163 cycles with its RAM accesses
-     - The plan's figure is about 150. 64 queued intervals take about
-       10,400 cycles, within the specification's 16,384-cycle bound.
+   * - Little setup margin in the tracking engine
+     - The whole product build meets 81.84 MHz by +0.02 ns (``make synth``,
+       layout estimate of the flat run), with -2.71 ns before repair at ideal
+       clocks. Synthesized alone, corr meets it by +0.06 ns, loops by
+       +0.08 ns, codegen by +0.16 ns, ctrl by +0.20 ns, seq by +0.20 ns and
+       sync by +0.24 ns.
+   * - A loop update takes up to 162 cycles with its RAM accesses
+     - The plan's figure is about 150. The core takes up to 153 of them. 64
+       queued intervals take about 10,400 cycles, within the specification's
+       16,384-cycle bound.
    * - Memories above the plan's lines
      - The loop-state RAM holds 40,960 bits against the plan's 24 Kbit,
        because a channel's entry is 574 bits. Ctrl keeps the configuration as
        19 unpacked words a channel (40 Kbit), and sync uses thirteen 64 x 64
-       macros (0.66 mm2). The total of 303,104 bits stays within the plan's
-       320 Kbit.
+       macros (0.66 mm2).
    * - A stopped armed channel's seek is not dropped
      - The code generator has no stop input, so the seek still runs for up
        to C + 64 cycles, keeps ``STATUS`` bit 13 set and delays the seeks

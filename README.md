@@ -162,37 +162,44 @@ description `doc/trk_design.rst`, its design review
                                                                    APB4 <-+--> irq_o
 ```
 
-All eight units are built and run together at the top level for GPS L1 C/A
-(LFSR codes): sample input, visit sequencer, code generator with its seek
-and code-state RAM, correlator with its NCO, sums and pending-update RAMs,
-epoch processing with bit sync, data words and coherent intervals, the loops
-(FLL-aided PLL, carrier-aided DLL, lock and C/N0 detectors) and the APB
+All eight units are built and run together at the top level: sample input,
+visit sequencer, code generator (LFSR pairs, Weil codes from two residue
+tables built on chip, memory codes), correlator with its NCO, sums and
+pending-update RAMs, epoch processing (bit sync, secondary-code sync with a
+background matcher, data words, coherent intervals), the loops (FLL-aided
+PLL, carrier-aided DLL, bump jumping, lock and C/N0 detectors) and the APB
 control unit. The top-level testbench `dv/trk_tb/tb_trk_top.sv` replays cases
 of the bit-true model `dv/trk_model` and compares every record, interval,
-loop update, data word, measurement and register response with it, including
-measurements, events, TIC registers, data words and the code RAM windows read
-back over APB. Weil and
-memory-code windows, secondary-code synchronization, BOC bump-jump and the
-channel-control and error cases are not built or not tested yet, as
-`doc/known_issues.rst` lists.
+loop update, data word, measurement and register response with it. The
+cases cover GPS L1 C/A closed loop to bit sync and data words, the other
+signals (`dv/trk_tb/signals/tests.yaml`: B1I, C/A, E1C and B1C at plus and
+minus 42 kHz, GLONASS L1OF, B1I with NH20, E1B, E1C and the L1C and B1C
+pilots with secondary sync, bump jumping from the BOC side peak, and 48
+pilots searching while 16 C/A channels cut in one block), and channel
+control (starts, stops, restarts with run tags, refusals, TIC cases, resets,
+APB accesses racing visits, the data FIFO, overruns and random traffic).
+The ordering rules are proved on the formal build (`formal/README.rst`).
+What is still missing or missed is in `doc/known_issues.rst`.
 
 | Figure | Measured | Limit | Target |
 | --- | --- | --- | --- |
 | C/A channel from 150 Hz and half a chip off to bit sync, phase lock and a data word, against the model | equal to the model; bit sync at 75 ms, phase lock at 171 ms | equal | `make test` (`trk_top_ca_lock`) |
 | Visits of one block, 64 channels whose epochs all end in one block, at the top | 2,190 cycles (83% of 2,640) | 2,244 (the plan's 85%), 2,192 (the specification's bound) | `make test` (`trk_top_full`) |
 | Record write to update write, same case | 6,985 cycles | 16,384 (the specification's bound) | `make test` (`trk_top_full`) |
-| SRAM of the product build (64 channels, 20 lanes) | 303,104 bits in 43 macros | 327,680 (the plan's budget) | `make synth` |
-| Flip-flops of the product build | 19,286 | 12,000 (the plan's budget), missed | `make synth` |
-| Setup slack at 81.84 MHz, slow corner, layout estimate of the flat run | +0.26 ns (4.68 mm2, 153,494 cells) | 0 | `make synth` |
-| C/A phase lock within 300 ms at 38 dB-Hz from up to 150 Hz and half a chip off, 200 model trials | 199 (99.5%) | at least 95% (the plan's) | `make trk-trials` |
+| SRAM of the product build (64 channels, 20 lanes) | 348,160 bits in 48 macros | 327,680 (the plan's budget), missed | `make synth` |
+| Flip-flops of the product build | 16,695 | 12,000 (the plan's budget), missed | `make synth` |
+| Setup slack at 81.84 MHz, slow corner, layout estimate of the flat run | +0.02 ns (4.84 mm2, 149,570 cells) | 0 | `make synth` |
+| C/A phase lock within 300 ms at 38 dB-Hz from up to 150 Hz and half a chip off, 200 model trials | 195 (97.5%) | at least 95% (the plan's) | `make trk-trials` |
 | C/A bit sync within 3 s at 38 dB-Hz with the right boundary, same trials | 200 (100%) | at least 99% (the plan's) | `make trk-trials` |
-| E1C phase lock within 300 ms from up to 150 Hz and a quarter chip off, 200 model trials | 61 (30.5%), missed | at least 95% (the plan's) | `make trk-trials` |
+| C/A lock held for 10 s at 30 dB-Hz with 100 Hz/s of Doppler rate, 100 model trials | 99 (99.0%) | at least 95% (the plan's) | `make trk-trials` |
+| E1C phase lock within 300 ms from up to 150 Hz and a quarter chip off, one channel, 200 model trials | 70 (35.0%), missed | at least 95% (the plan's) | `make trk-trials` |
 | E1C secondary sync within 400 ms with the right phase, same trials | 80 (40.0%), missed | at least 99% (the plan's) | `make trk-trials` |
-| C/A lock held for 10 s at 30 dB-Hz with 100 Hz/s of Doppler rate, 100 model trials | 89 (89.0%), missed | at least 95% (the plan's) | `make trk-trials` |
+| E1C started on four channels 75 Hz apart, the first to sync kept, same signals | lock 176 (88.0%), missed; secondary sync 199 (99.5%) | at least 95% and 99% (the plan's) | `make trk-trials` |
 
 The trials run the bit-true model with the acquisition trials' signal, noise
-and 2-bit quantization model and the tuned loop profiles described in
-`dv/trk_model/README.rst`. They run outside CI: `make trk-trials` took 22
-minutes with 3 processes on a shared 8-core machine. The misses and their
+and 2-bit quantization model and the loop settings of
+`dv/trk_model/trial_settings.py`, described in `dv/trk_model/README.rst`.
+They run outside CI: `make trk-trials` took 58 minutes with 3 processes on a
+shared 8-core machine. The misses and their
 causes are in `doc/known_issues.rst`.
 
