@@ -9,8 +9,8 @@ blocks of 2,640 cycles a millisecond, 33 cycles a visit at every rate, at
 most 2,176 of the 2,640 cycles of a block in visits, 22-bit epoch sums and
 about 255 Kbit of memories. Five faults were found between the units. T6
 was found while the correlator lanes were built, T7 and T8 when the units
-were first run together at the top level, and T9 and T10 in the model's loop
-trials.
+were first run together at the top level, T9 and T10 in the model's loop
+trials, and T11 and T12 while state moved from flip-flops into RAMs.
 
 Each row gives the failing case, its severity, the fix now in the plan and
 in ``doc/trk_interface.rst``, and the test that covers it. Tests that are
@@ -189,4 +189,30 @@ test suite.
        bit sync held 8 of 8 trials with no slips in a changed copy of the
        model and is not specified.
      - ``make trk-trials`` (lock held in 99 of 100 trials)
-
+   * - T11
+     - Found while moving ctrl's data FIFO into a single-port RAM. Firmware
+       pops with three words queued in the cycle that sync pushes a fourth.
+       The pop must read the next word in that cycle so that ``DATA_INFO``
+       answers without wait states at the next access, and the push has no
+       ready, so one of the two would be lost.
+     - data corruption
+     - The pushed word waits one cycle in a staging register. This holds
+       because APB pops are at least two cycles apart and sync pushes at
+       most every other cycle, both checked by assertions
+       (``SetupAfterDone``, ``StageNeverOverrun``).
+     - The assertions above in every test. No top-level case makes a push
+       meet a pop's read, which ``doc/known_issues.rst`` lists
+   * - T12
+     - Found while moving seq's start samples into a RAM read one channel at
+       a time ahead of the boundary. After a ``RATE`` write the next block
+       starts at the first strobe after the write, so seq cannot place the
+       channels armed since against that block's first sample, decides them
+       after the boundary and delays the first visit past the bound.
+     - missed bound
+     - The input unit reports the first sample of the block in progress
+       once its first strobe has come (``trk_block_open_t``), and seq places
+       the armed channels against it, so every boundary decides in its own
+       cycle. The prefetch takes only channels whose seek is done.
+     - Sequencer unit tests ``trk_seq_churn_rates`` and
+       ``trk_seq_churn_rate_starts`` in the simulator and in Verilator
+       builds, and the visit bound checked in every top-level test
