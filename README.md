@@ -185,8 +185,10 @@ What is still missing or missed is in `doc/known_issues.rst`.
 | Figure | Measured | Limit | Target |
 | --- | --- | --- | --- |
 | C/A channel from 150 Hz and half a chip off to bit sync, phase lock and a data word, against the model | equal to the model; bit sync at 75 ms, phase lock at 171 ms | equal | `make test` (`trk_top_ca_lock`) |
-| Visits of one block, 64 channels whose epochs all end in one block, at the top | 2,190 cycles (83% of 2,640) | 2,244 (the plan's 85%), 2,192 (the specification's bound) | `make test` (`trk_top_full`) |
-| Record write to update write, same case | 6,985 cycles | 16,384 (the specification's bound) | `make test` (`trk_top_full`) |
+| Visits of one block, 64 channels whose epochs all end in one block, at the top | 2,191 cycles (83% of 2,640) | 2,244 (the plan's 85%), 2,192 (the specification's bound) | `make test` (`trk_top_full`) |
+| Record write to update write, same case | 6,918 cycles | 16,384 (the specification's bound) | `make test` (`trk_top_full`) |
+| 48 pilots searching 1,800-chip secondary codes and 16 C/A channels, every epoch cut in one block | all 48 in secondary sync at the epoch the model predicts, no overrun; record to update 7,464 cycles; visits 2,191 cycles a block | 16,384 and 2,192 (the specification's bounds) | `make test` (`trk_sig_secondary_load`) |
+| Residue-table builds, from the `TABLE_BUILD` write to the first poll that shows the build done (8-channel build, 4.092 Msps) | 10,223 and 10,243 at once: 6,130 to 6,150 cycles; 10,007: 6,014 to 6,034 cycles | 6,167, 6,177 and 6,059 (the specification's bound) | `make test` (`trk_top_tables`, which holds each build to its bound within one sample; the ranges come from runs of the same case with a stricter expectation, `gen_trk_table_cases.py --probe`) |
 | SRAM of the product build (64 channels, 20 lanes) | 348,160 bits in 48 macros | 327,680 (the plan's budget), missed | `make synth` |
 | Flip-flops of the product build | 16,695 | 12,000 (the plan's budget), missed | `make synth` |
 | Setup slack at 81.84 MHz, slow corner, layout estimate of the flat run | +0.02 ns (4.84 mm2, 149,570 cells) | 0 | `make synth` |
