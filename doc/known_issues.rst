@@ -310,6 +310,12 @@ Open weaknesses
        the elaboration check's view
      - ``make elab`` warns on the read in ``mrj_ram_sp_mask``. The reads are
        asserted to stay in range in every test.
+   * - The loops' multiplier digit select can pass the end of its operand
+       in the elaboration check's view
+     - ``make elab`` warns on ``mul_digits`` in ``mrj_trk_loops_core``,
+       because the digit counter is wider than the digit count needs. The
+       step ends at the operand's last nonzero digit, so the select stays in
+       range, but no assertion states this yet.
    * - Visits already commanded at a sample-buffer overrun run on samples
        that may be overwritten
      - At most two visits. Their channels are stopped, but a data word from
