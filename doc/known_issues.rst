@@ -268,10 +268,12 @@ Open weaknesses
        the tuned profiles it read a median 26.8 dB-Hz for a true 30 dB-Hz at
        the end of the hold trials, which therefore leave ``CN0_THRESH`` off.
    * - Tracking cover points not reached
-     - Many cover points of the tracking units mark cases of the tests not
-       written yet (restarts, refusals, overruns, FIFO overflow, measurement
-       corner cases). ``make coverage`` lists them in its exclusions with
-       this reason.
+     - 33 of the 118 cover points are not reached in ``make coverage`` and
+       are excluded with their reasons: the secondary-sync points, because
+       the signal cases run in the simulator only, and windows no case aims
+       at yet (a restart while a seek is queued, a loop write meeting the
+       cut's clear, a write of 1 in the cycle a bit sets, a data word pushed
+       in the cycle of a pop, 64 queued seeks, saturated counters).
    * - Little setup margin in the tracking engine
      - The whole product build meets 81.84 MHz by +0.02 ns (``make synth``,
        layout estimate of the flat run), with -2.71 ns before repair at ideal
