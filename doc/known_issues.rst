@@ -229,14 +229,16 @@ Not built yet
        tracking rows. The acquisition row M31 was checked by reading as well:
        it only changes a reduction of unused bits.
    * - The bound on a block's visits is not proved (``trk_visit:bound``)
-     - The property-directed engine did not decide it within 600 s, so the
-       task runs from ``FORMAL_KNOWN``, stopped after 120 s. An induction needs invariants on how
-       long the start-sample reads after a boundary hold back the first
-       visit, and an assumption on the spacing of starts that no assertion
-       states yet. With starts in consecutive cycles (faster than ctrl
-       issues them) a cover reached the first visit command 8 cycles after
-       the boundary instead of 2. The bound is measured in every top-level
-       test.
+     - Two attempts did not decide it. The property-directed engine ran up
+       to 600 s, and then, with the assumption that starts come at least 26
+       cycles apart (how fast ctrl's start path issues them, checked in
+       simulation by ``StartAfterStart``), up to 420 s. K-induction fails on
+       unreachable states even with two helper invariants. An induction
+       still needs invariants on how long the start-sample reads hold back
+       the first visit after a boundary and how long a pending decision
+       lasts after a block that lists no channel. The task runs from
+       ``FORMAL_KNOWN``, stopped after 120 s, and the bound is checked in
+       every top-level test.
    * - The tracking proofs do not cover the e+2 timing of an update
      - ``trk_pending`` proves that every cut sees exactly the pending entry
        the loop writes left, once, but not that it is the cut of the
