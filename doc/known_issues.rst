@@ -139,11 +139,13 @@ Failing tests
    * - Test
      - Reason
    * - ``trk_top_update_offsets``
-     - Updates land at offsets 1 to 51 of their channel's fetch-to-write-back
-       window, every one equal to the model, but never at offset 0, the cycle
-       of the channel's own visit command. The correlator takes no loop write
-       in a fetch cycle, and in this case no update was offered in one
-       either, so the test cannot reach the offset as it stands.
+     - Updates land at 50 of the 52 offsets of their channel's
+       fetch-to-write-back window, every one equal to the model, but never at
+       offset 0, the cycle of the channel's own visit command, nor, since this
+       round's loop and correlator changes moved the update times, at
+       offset 44. The correlator takes no loop write in a fetch cycle, and in
+       this case no update was offered in one either, so the test cannot
+       reach offset 0 as it stands.
    * - ``trk_codegen_tiny``
      - A Weil table of prime 3 or 5 gives chip chunks too short for 2 chips a
        clock, so the window checks of the code generator fail. Primes from 7
