@@ -45,9 +45,9 @@ test suite.
        assertion ``FetchAfterWriteBack``. Top-level tests ``trk_top_few_1``,
        ``trk_top_few_2`` and ``trk_top_few_3`` (one, two and three channels,
        every update applied at its e+2 cut against the model) pass.
-       ``trk_top_update_offsets`` reaches offsets 1 to 51 of the
+       ``trk_top_update_offsets`` reaches 50 of the 52 offsets of the
        fetch-to-write-back window with every update equal to the model, but
-       not offset 0, so it is a known issue. Proofs ``trk_visit:order``
+       not offsets 0 and 44, so it is a known issue. Proofs ``trk_visit:order``
        (fetch only after the channel's own write-back) and
        ``trk_pending:prove`` (every cut sees the pending entry, including
        writes between fetch and write-back, and a write beats the clear)
