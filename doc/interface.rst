@@ -87,8 +87,10 @@ it asserts the internal reset at once and releases it on the second rising
 edge after ``rst_ni`` rises. While the internal reset is asserted:
 
 * ``pready_o`` is low, so an APB transfer started during reset or in the first
-  cycle after ``rst_ni`` rises is completed with wait states once the internal
-  reset has released, and behaves exactly as it would in an idle engine;
+  cycle after ``rst_ni`` rises, or still in progress when the internal reset
+  asserts (a ``CTRL.PUSH`` in its wait states, for example), is completed with
+  wait states once the internal reset has released, and behaves exactly as it
+  would in an idle engine;
 * ``sample_valid_i`` is ignored and the sample counter does not count;
 * ``irq_o`` is low.
 
@@ -113,18 +115,21 @@ Capture
 -------
 
 Writing ``CTRL.CAPTURE`` starts a capture of ``CAP_LEN`` samples (1 to 65,536
-in the product build). The first strobe after the access completes is sample 0
-of the buffer, and ``CAP_TAG`` takes the value that ``SAMPLE_COUNT`` had
-before that strobe counted it. Samples fill the buffer in order. The capture is
-done when ``CAP_LEN`` samples are stored: the buffer becomes valid,
-``CAP_COUNT`` equals ``CAP_LEN`` and ``IRQ_STATUS.CAPTURE_DONE`` is set.
+in the product build). ``CAP_LEN`` is read when the command is accepted. The
+first strobe after the access completes is sample 0 of the buffer, and
+``CAP_TAG`` takes the value that ``SAMPLE_COUNT`` had before that strobe
+counted it. A strobe in the cycle the access completes is not stored. Samples
+fill the buffer in order. The capture is done when ``CAP_LEN`` samples are
+stored: the buffer becomes valid, ``CAP_COUNT`` equals ``CAP_LEN`` and
+``IRQ_STATUS.CAPTURE_DONE`` is set.
 
 While a capture is in progress the buffer is invalid and ``CAP_COUNT`` shows
 the samples stored so far. A capture command is refused with PSLVERR
 (``ERR_BUSY``) while a job runs or a capture is in progress, and with
 ``ERR_FIELD`` when ``CAP_LEN`` is 0 or above the buffer size. A capture
-started over a valid buffer invalidates it at once. Queued jobs do not start
-while a capture is in progress.
+refused for both reasons reports ``ERR_BUSY``. A capture started over a valid
+buffer invalidates it at once. Queued jobs do not start while a capture is in
+progress.
 
 Register map
 ------------
@@ -310,8 +315,10 @@ states except where stated.
      - Residue-table entries 32i to 32i+31, entry 32i+j in bit j
 
 ``CTRL`` takes exactly one command bit per write. A write with no bit or more
-than one bit set is refused with ``ERR_FIELD``. The job staging registers
-(0x040 to 0x0A4) reset to 0, read back as written and are not changed by a
+than one bit set is refused with ``ERR_FIELD``. A ``CTRL`` write with
+``pstrb_i[0]`` clear is accepted and does nothing. Registers other than
+``ID``, ``BUILD``, ``MEMCODE`` and ``RESIDUE`` reset to 0. The job staging
+registers (0x040 to 0x0A4) read back as written and are not changed by a
 push. The ``RES_*`` registers show the oldest unread result and read 0 when
 the FIFO is empty. Accesses to ``MEMCODE`` and ``RESIDUE`` take wait states,
 and so does a ``CTRL.PUSH`` write (about 13 cycles, up to about 22 while a job
@@ -367,7 +374,7 @@ Job fields
      - 1 to 127
    * - step in bins
      - S
-     - even, 2 to N
+     - even, 2 to N, and N only when L is N
    * - first phase
      - h0
      - below 2C
@@ -392,13 +399,15 @@ Job order and start
 ~~~~~~~~~~~~~~~~~~~
 
 Jobs run one at a time in push order. The head of the queue starts when no
-job runs, no capture is in progress and the result FIFO (four entries) has a
-free entry. A job therefore always has room for its single result. The job
-start is the cycle the job leaves the queue. A job that finds no valid
-capture ends at once with status ``NO_CAPTURE``. A job whose last window
-would run past the buffer, that is ``WINDOW_OFFSET + R x L x M`` above
-``CAP_COUNT``, ends at once with status ``BAD_WINDOW``. Both results carry
-the tag, zero peaks, zero noise and not detected.
+job runs, no capture and no ``MEMCODE`` or ``RESIDUE`` access is in progress,
+and the result FIFO (four entries) has a free entry. A job therefore always
+has room for its single result. The head starts within 8 cycles once these
+conditions hold. The job start is the cycle the job leaves the queue. A job
+that finds no valid capture ends at once with status ``NO_CAPTURE``. A job
+whose last window would run past the buffer, that is
+``WINDOW_OFFSET + R x L x M`` above ``CAP_COUNT``, ends at once with status
+``BAD_WINDOW``. ``ABORTED``, ``BAD_WINDOW`` and ``NO_CAPTURE`` results carry
+the tag, zero peaks and zero noise, and are neither detected nor saturated.
 
 Loops
 ~~~~~
@@ -415,7 +424,10 @@ replays window r, the L x M buffer samples from ``WINDOW_OFFSET + r x L x M``.
 With tiled points (S = N) each group also runs a lower guard point f = -1
 before point 0 and an upper guard point f = P after point P-1. Guard points
 run exactly like other points, including their passes, and only differ in
-the cells they keep. Without tiling (S < N) the points are 0 to P-1.
+the cells they keep. Tiled points need L = N, because with a zero-padded frame
+a signal near one edge of a point also lights the bins at the other edge,
+which the kept-cell rule does not resolve. Without tiling (S < N) the points
+are 0 to P-1.
 
 The carrier word of point f is ``CARR_START + f x CARR_STEP`` and its code
 word is ``CODE_START + f x CODE_STEP``, both modulo 2^32.
@@ -559,8 +571,9 @@ repeats with period C. For example, the GPS C/A code of PRN 1 uses
 Weil codes
 ^^^^^^^^^^
 
-The residue table holds ``T(k)`` for k below Np: 1 when k is a nonzero square
-modulo Np, otherwise 0 (so ``T(0)`` is 0). The Weil sequence is
+The residue table holds ``T(k)`` for k below Np: 1 when k equals
+``x^2 mod Np`` for some x from 1 to (Np - 1)/2, otherwise 0. For a prime Np
+these are the nonzero squares, so ``T(0)`` is 0. The Weil sequence is
 ``W(k) = T(k) xor T((k + w) mod Np)``. In insertion mode the code is
 ``W(n)`` for n below p-1, then the seven chips 0, 1, 1, 0, 1, 0, 0, then
 ``W(n - 7)``, indices taken modulo Np; C is normally Np + 7. In truncation mode
@@ -628,7 +641,8 @@ With the noncoherent shift z and ``K = 2e + z``, the power of an output
 0, and clamped to 65,535. The first pass of a block stores each cell. Later
 passes add to it, clamping the sum to 65,535. Any clamp in the job sets the
 result's saturated flag: the coherent requantizer, the FFT, the power or the
-accumulation, in any branch and any pass, guard points included.
+accumulation, in any branch and any pass, guard points included. The peaks
+of a saturated result can lie off the signal, because clamped cells tie.
 
 Kept cells
 ~~~~~~~~~~
@@ -688,8 +702,10 @@ reports its value, its point f (0 to P, the upper guard point being P), its
 signed bin b and its phase. ``RES_CYCLES`` counts the cycles from the job
 start to the cycle the result is written. ``CTRL.POP`` removes the oldest
 result and is refused with ``ERR_RESULT_EMPTY`` when there is none. A
-result write sets ``IRQ_STATUS.RESULT``. ``irq_o`` is the OR of the
-``IRQ_STATUS`` bits whose enable is set, one cycle after they change.
+result write sets ``IRQ_STATUS.RESULT``. A write of 1 to an ``IRQ_STATUS``
+bit in the cycle its condition sets it leaves the bit set. ``irq_o`` is the
+OR of the ``IRQ_STATUS`` bits whose enable is set, one cycle after they
+change.
 
 Abort, flush and conflicts
 --------------------------
