@@ -162,9 +162,10 @@ Rate and blocks
 B is 33 P for every rate, and 31 blocks make exactly 1 ms. A rate whose P
 exceeds ``NL`` is refused, so the formal build runs only at 2.046 Msps.
 
-Strobes must be at least R cycles apart. The engine counts samples, not
-cycles, so a front end that strobes faster only risks the sample-buffer
-overrun described in "Bounds".
+Strobes must be at least R cycles apart. The first strobe after a ``RATE``
+write also comes at least the new R cycles after the strobe before it. The
+engine counts samples, not cycles, so a front end that strobes faster only
+risks the sample-buffer overrun described in "Bounds".
 
 The sample index of a strobe is the value ``SAMPLE_COUNT`` had before the
 strobe counted it. ``SAMPLE_COUNT`` starts at 0 after reset, counts every
@@ -192,9 +193,9 @@ starts after it. For example T = 31 gives a TIC every millisecond.
 
 At a TIC every channel's measurement entry is rewritten with the state at the
 first sample of the TIC block (see "Measurements"). When the last visit of the
-TIC block has ended, or at the block's boundary when no channel runs,
-``TIC_COUNT`` increments, ``TIC_SAMPLE`` takes the sample index of the TIC
-block's first sample and ``IRQ_STATUS.TIC`` is set.
+TIC block has ended, or two cycles after the block's boundary when no channel
+runs, ``TIC_COUNT`` increments, ``TIC_SAMPLE`` takes the sample index of the
+TIC block's first sample and ``IRQ_STATUS.TIC`` is set.
 
 Channels
 --------
@@ -325,9 +326,8 @@ value 1 is -1.
      - Definition
    * - 0
      - LFSR pair
-     - As "LFSR codes" in the acquisition engine's specification
-       (``doc/interface.rst``), with the channel's ``LFSR_A*`` and
-       ``LFSR_B*`` fields
+     - As "LFSR codes" in the Marjoram-ACQ interface specification, with the
+       channel's ``LFSR_A*`` and ``LFSR_B*`` fields
    * - 1
      - Weil code
      - As "Weil codes" there, with the residue table that ``MODE.TABLE``
@@ -572,13 +572,14 @@ Bit synchronization
 A data channel with Ns = 0 and Nb above 1 keeps a histogram of Nb 8-bit bins,
 cleared at start. For every record e whose record e-1 was also taken, a sign
 different from that of record e-1 increments bin ``e mod Nb``, saturating at
-255. After the update, let b* be the lowest bin index with the largest value
-and h2 the largest value among the other bins. Bit sync is declared when
-``h[b*]`` is at least ``SYNC.BIT_COUNT`` and ``h[b*] - h2`` is at least
-``SYNC.BIT_MARGIN``. Bits then start at the epochs e with ``e mod Nb = b*``.
-The declaration is applied at the channel's next taken record, of epoch e',
-which becomes the first aligned record with ``pos = (e' - b*) mod Nb``, and
-it sets the ``BIT_SYNC`` event. The histogram stops.
+255. After each update that increments a bin, let b* be the lowest bin index
+with the largest value and h2 the largest value among the other bins. Bit sync
+is declared when ``h[b*]`` is at least ``SYNC.BIT_COUNT`` and ``h[b*] - h2``
+is at least ``SYNC.BIT_MARGIN``. Bits then start at the epochs e with
+``e mod Nb = b*``. The declaration is applied at the channel's next taken
+record, of epoch e', which becomes the first aligned record with
+``pos = (e' - b*) mod Nb``, and it sets the ``BIT_SYNC`` event. The histogram
+stops.
 
 Secondary-code synchronization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1393,12 +1394,13 @@ refused with ``ERR_READ_ONLY``, except to ``CH_EVENTS``.
 show the loops' and sync's current values, which run ahead of the samples by
 up to the bound on an item's time in flight. The measurement words are
 sample-exact. Status fields other than the channel state and run tag clear at
-start.
+start. Reset clears every channel's status fields.
 
 Wait states
 ~~~~~~~~~~~
 
-Global registers and ``CH_EVENTS`` complete without wait states. Accesses to
+Global registers and ``CH_EVENTS`` complete without wait states, except an
+accepted ``TABLE_BUILD`` write, which takes two. Accesses to
 the configuration, status and code windows go to RAMs that the visits and the
 code generator use first, so they hold ``pready_o`` low until the RAM has a
 free cycle. A ``CH_CMD`` start reads the configuration for its checks. Every
@@ -1522,7 +1524,7 @@ Bounds
 
 The e+2 rule holds whenever an epoch lasts at least 20,460 cycles (0.25 ms),
 which every listed signal does (1 ms or more). Shorter code periods can meet
-loop overruns, which are then reported.
+loop and record overruns, which are then reported.
 
 The visits of block k must end before block k+1 is complete, which the
 visit bound guarantees for strobes R cycles apart, and an assertion checks it
