@@ -118,8 +118,12 @@ Area notes
 ~~~~~~~~~~
 
 Hold repair at the fast corner adds about 48,000 buffers (about 14% of the
-cell area) in the 32-branch layout, because the repair aims at a 0.2 ns hold
-margin. A smaller margin would trade that area for risk, so it was left.
+cell area) in the 32-branch layout, because the repair aims at 0.45 ns of hold
+slack. The clock uncertainty of the constraints (0.25 ns), which allows for
+clock jitter and skew, is set for hold checks as well as setup. The repair adds
+its own margin of 0.2 ns (``HOLD_SLACK_MARGIN``) on top, which leaves room for
+the change from the wire estimates used during repair to the extracted wiring.
+A smaller target would trade that area for risk, so it was left.
 
 Tracking engine
 ---------------
