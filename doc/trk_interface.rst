@@ -193,9 +193,9 @@ starts after it. For example T = 31 gives a TIC every millisecond.
 
 At a TIC every channel's measurement entry is rewritten with the state at the
 first sample of the TIC block (see "Measurements"). When the last visit of the
-TIC block has ended, or two cycles after the block's boundary when no channel
-runs, ``TIC_COUNT`` increments, ``TIC_SAMPLE`` takes the sample index of the
-TIC block's first sample and ``IRQ_STATUS.TIC`` is set.
+TIC block has ended, or within four cycles of the block's boundary when no
+channel runs, ``TIC_COUNT`` increments, ``TIC_SAMPLE`` takes the sample index
+of the TIC block's first sample and ``IRQ_STATUS.TIC`` is set.
 
 Channels
 --------
