@@ -333,6 +333,11 @@ kept in flops for the memory-code guard. Pushes and job loads share the RAM
 port, and whichever begins first runs to completion, which is why a push waits
 longer while a job is being loaded.
 
+The field step also refuses tiled points (S = N) with fewer segments than N,
+because the zero-padded frame would spread a signal at one point edge into the
+bins next to the opposite edge. The formal build, with at most four segments,
+therefore accepts no tiled job.
+
 ``mrj_ctrl_seq`` holds the loop counters and the running carrier and code
 words, steps them at each issued pass and counts ``RES_CYCLES``. Results go
 into a four-entry flop FIFO (``mrj_ctrl_fifo``) behind the ``RES_*`` registers.

@@ -69,6 +69,7 @@ module mrj_formal_fields
         job.freq_count != '0 &&
         job.freq_step_bins >= PointW'(2) && !job.freq_step_bins[0] &&
         {1'b0, job.freq_step_bins} <= points &&
+        ({1'b0, job.freq_step_bins} != points || {1'b0, job.seg_count} == points) &&
         job.phase_start < two_c &&
         job.phase_count != '0 && job.phase_count <= two_c;
   endfunction

@@ -124,6 +124,11 @@ module mrj_ctrl_queue
         {1'b0, stage_i.freq_step_bins} > fft_n) begin
       field_bad = 1'b1;
     end
+    // Tiled points need L = N. A zero-padded frame spreads a signal at one
+    // edge of a tiled point into the bins next to the opposite edge.
+    if (tiled && {1'b0, stage_i.seg_count} < fft_n) begin
+      field_bad = 1'b1;
+    end
 
     // Phases
     if (stage_i.phase_start >= two_c) begin
