@@ -323,6 +323,12 @@ does seq see the start. For four cycles after that ctrl treats the channel as
 active with its new tag, because seq shows the new tag two cycles after the
 start.
 
+The slots and tables in use are decoded in the same cycle from the channels
+ctrl treats as active. A stop of an armed channel therefore frees its slots
+and table as soon as seq shows the channel stopped. That is two cycles after
+the stop access completes, the first cycle in which a later access can be
+decided.
+
 The channel status (``CH_STATUS``, ``CH_LOCK``, ``CH_CN0``,
 ``CH_OVERRUNS``) is one RAM word a channel, fed by the status streams of corr,
 sync and the loops, and swept to zero after reset. Stale items are taken and

@@ -1020,6 +1020,11 @@ module mrj_trk_ctrl
   `MRJ_ASSERT(CodeReadAnswered, code_rvalid_i |-> apb_q == APB_WAIT && op_q == OP_CODE)
   `MRJ_ASSERT(SecReadAnswered, sec_rvalid_i |-> apb_q == APB_WAIT && op_q == OP_SEC)
   `MRJ_ASSERT(MeasOutsideReset, meas_valid_i |-> live_q)
+  `MRJ_ASSERT(
+      MemWriteSlotFree,
+      code_valid_o && code_o.write && code_o.space == CODE_SPACE_MEM |-> !mem_used[addr_q[12:9]])
+  `MRJ_ASSERT(SecWriteSlotFree, sec_valid_o && sec_o.write |-> !sec_used[addr_q[10:8]])
+  `MRJ_ASSERT(BuildTableFree, table_build_valid_o |-> !table_used[table_build_o.table_id])
   `MRJ_COVER(StartAccepted, start_valid_o)
   `MRJ_COVER(StartRefusedBusy, done && done_err == TRK_ERR_BUSY && op_q == OP_START)
   `MRJ_COVER(IrqClearMeetsSet, (irq_clear & irq_set) != '0)

@@ -47,26 +47,22 @@ module mrj_trk_ctrl_slots
     end
   end
 
-  // In use, registered
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mem_used_o   <= '0;
-      sec_used_o   <= '0;
-      table_used_o <= '0;
-    end else begin
-      mem_used_o   <= '0;
-      sec_used_o   <= '0;
-      table_used_o <= '0;
-      for (int channel = 0; channel < NumChannels; channel++) begin
-        if (active_i[channel] && code_q[channel][MemSlotW]) begin
-          mem_used_o[code_q[channel][MemSlotW-1:0]] <= 1'b1;
-        end
-        if (active_i[channel] && !code_q[channel][MemSlotW] && code_q[channel][WeilBit]) begin
-          table_used_o[code_q[channel][0]] <= 1'b1;
-        end
-        if (active_i[channel] && sec_q[channel][SecSlotW]) begin
-          sec_used_o[sec_q[channel][SecSlotW-1:0]] <= 1'b1;
-        end
+  // In use, decoded in the cycle rather than registered. Seq shows the stop
+  // of an armed channel a cycle late already, and a register here would still
+  // refuse a write to its slot in the first access after the stop.
+  always_comb begin
+    mem_used_o   = '0;
+    sec_used_o   = '0;
+    table_used_o = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (active_i[channel] && code_q[channel][MemSlotW]) begin
+        mem_used_o[code_q[channel][MemSlotW-1:0]] = 1'b1;
+      end
+      if (active_i[channel] && !code_q[channel][MemSlotW] && code_q[channel][WeilBit]) begin
+        table_used_o[code_q[channel][0]] = 1'b1;
+      end
+      if (active_i[channel] && sec_q[channel][SecSlotW]) begin
+        sec_used_o[sec_q[channel][SecSlotW-1:0]] = 1'b1;
       end
     end
   end
@@ -77,6 +73,17 @@ module mrj_trk_ctrl_slots
 
   `MRJ_ASSERT_KNOWN(CommitKnown, commit_i)
   `MRJ_ASSERT(CommitChannelInRange, commit_i |-> 32'(start_i.channel) < NumChannels)
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_shown
+    `MRJ_ASSERT(MemSlotShown,
+                active_i[channel] && code_q[channel][MemSlotW]
+                              |-> mem_used_o[code_q[channel][MemSlotW-1:0]])
+    `MRJ_ASSERT(TableShown,
+                active_i[channel] && !code_q[channel][MemSlotW] &&
+                            code_q[channel][WeilBit] |-> table_used_o[code_q[channel][0]])
+    `MRJ_ASSERT(
+        SecSlotShown,
+        active_i[channel] && sec_q[channel][SecSlotW] |-> sec_used_o[sec_q[channel][SecSlotW-1:0]])
+  end
   `MRJ_COVER(SlotInUse, mem_used_o != '0)
   `MRJ_COVER(TableInUse, table_used_o != '0)
 
