@@ -142,6 +142,8 @@ module tb_top;
   logic [2:0] request_prot = '0;
   longint unsigned done_cycle = 0;
   longint unsigned push_cycle = 0;
+  longint unsigned access_target = 0;
+  longint unsigned mark_cycle = 0;
 
   always @(negedge clk_i) begin
     if (apb_active) begin
@@ -175,6 +177,17 @@ module tb_top;
     int unsigned gap;
     int unsigned waited;
 
+    // An access timed by AFTER starts back to back, so that it completes in the target cycle
+    if (access_target != 0) begin
+      if (cycle + 2 > access_target) begin
+        fail($sformatf("cycle %0d too late for an access in cycle %0d", cycle, access_target));
+      end
+      while (cycle + 2 < access_target) begin
+        @(posedge clk_i);
+      end
+      skip_gap = 1'b1;
+    end
+
     gap = idle_gap();
     repeat (gap) begin
       @(posedge clk_i);
@@ -207,6 +220,10 @@ module tb_top;
     error = pslverr_o;
     apb_active = 1'b0;
     done_cycle = cycle;
+    if (access_target != 0 && done_cycle != access_target) begin
+      fail($sformatf("access completed in cycle %0d instead of %0d", done_cycle, access_target));
+    end
+    access_target = 0;
     if (write && address == CtrlAddress && data == CtrlPush && strobe == 4'hF && error === 1'b0) begin
       push_cycle = cycle;
     end
@@ -248,10 +265,10 @@ module tb_top;
   logic stream_running = 1'b0;
 
   task automatic stream_samples(input int unsigned spacing_min, input int unsigned spacing_max,
-                                input int unsigned epoch);
+                                input int unsigned epoch, input int first_gap);
     int unsigned gap;
 
-    gap = $urandom_range(spacing_min - 1, 0);
+    gap = first_gap >= 0 ? first_gap : $urandom_range(spacing_min - 1, 0);
     repeat (gap) begin
       @(negedge clk_i);
     end
@@ -282,7 +299,8 @@ module tb_top;
     end
   endtask
 
-  task automatic stream_start(input int unsigned spacing_min, input int unsigned spacing_max);
+  task automatic stream_start(input int unsigned spacing_min, input int unsigned spacing_max,
+                              input int first_gap = -1);
     int unsigned epoch;
 
     if (spacing_min == 0 || spacing_max < spacing_min) begin
@@ -293,7 +311,7 @@ module tb_top;
     stream_running = 1'b1;
     stream_sent = 0;
     fork
-      stream_samples(spacing_min, spacing_max, epoch);
+      stream_samples(spacing_min, spacing_max, epoch, first_gap);
     join_none
   endtask
 
@@ -504,6 +522,25 @@ module tb_top;
   longint unsigned cycles_limit = 0;
   int unsigned results_checked = 0;
 
+  // Other outcomes a result may take, one set per EXPECT_OR
+  typedef struct {
+    int unsigned outcome;
+    logic [12:0] address;
+    logic [31:0] value;
+    logic [31:0] mask;
+  } outcome_field_t;
+  outcome_field_t outcome_fields[$];
+  int unsigned outcomes = 0;
+
+  function automatic void close_outcome();
+    foreach (result_expected[address]) begin
+      outcome_fields.push_back('{outcomes, address, result_expected[address], result_mask[address]});
+    end
+    result_expected.delete();
+    result_mask.delete();
+    outcomes++;
+  endfunction
+
   task automatic check_result();
     logic [31:0] value;
     logic [31:0] mask;
@@ -635,12 +672,14 @@ module tb_top;
       end
 
       "CAPTURE": begin
-        expect_count(words, 3, 4);
+        // CAPTURE file spacing_min [spacing_max [first_gap]]
+        expect_count(words, 3, 5);
         spacing_min = int'(number_of(words, 2));
-        spacing_max = int'(number_of(words, words.size() - 1));
+        spacing_max = int'(number_of(words, words.size() > 3 ? 3 : 2));
+        count = words.size() > 4 ? int'(number_of(words, 4)) : -1;
         load_samples(words[1]);
         apb_write(CtrlAddress, CtrlCapture, 4'hF, 1'b0);
-        stream_start(spacing_min, spacing_max);
+        stream_start(spacing_min, spacing_max, count);
       end
 
       "STROBES": begin
@@ -842,6 +881,55 @@ module tb_top;
           $display("result %0d: not aborted", results_checked);
         end
         check_result();
+      end
+
+      "EXPECT_OR": begin
+        expect_count(words, 1, 1);
+        close_outcome();
+      end
+
+      "CHECK_RESULT_ANY": begin
+        expect_count(words, 1, 1);
+        close_outcome();
+        apb_read(ResultFirst, value, error);
+        if (error !== 1'b0 || $isunknown(value)) begin
+          fail($sformatf("RES_INFO read 0x%08h, pslverr %b", value, error));
+        end
+        // Take the first outcome whose RES_INFO matches in its status field
+        count = -1;
+        foreach (outcome_fields[i]) begin
+          if (count < 0 && outcome_fields[i].address == ResultFirst &&
+              value[18:16] == outcome_fields[i].value[18:16]) begin
+            count = int'(outcome_fields[i].outcome);
+          end
+        end
+        if (count < 0) begin
+          fail($sformatf("RES_INFO 0x%08h matches no expected outcome", value));
+        end
+        foreach (outcome_fields[i]) begin
+          if (outcome_fields[i].outcome == count) begin
+            result_expected[outcome_fields[i].address] = outcome_fields[i].value;
+            result_mask[outcome_fields[i].address] = outcome_fields[i].mask;
+          end
+        end
+        outcome_fields.delete();
+        outcomes = 0;
+        $display("result %0d: status %0d", results_checked, value[18:16]);
+        check_result();
+      end
+
+      "MARK": begin
+        expect_count(words, 1, 1);
+        mark_cycle = done_cycle;
+      end
+
+      // AFTER n [mark]: the next access completes n cycles after the last one or after MARK
+      "AFTER": begin
+        expect_count(words, 2, 3);
+        if (words.size() > 2 && words[2] != "mark") begin
+          fail($sformatf("unknown reference %s", words[2]));
+        end
+        access_target = (words.size() > 2 ? mark_cycle : done_cycle) + number_of(words, 1);
       end
 
       "NOGAP": begin
