@@ -50,14 +50,14 @@ class Case(base.Case):
 
 # Abort sweeps
 
-def abort_sweep(case, job, buffer, starts, ends, follow, queued_every=3):
+def abort_sweep(case, job, buffer, starts, ends, follow, queued_every=3, memcode=None):
     """Measure one unaborted run of job, then abort it at each offset and run follow after.
 
     follow may be a list of jobs, taken in turn.
     """
-    result = model.run_job(buffer, job, case.nb)
+    result = model.run_job(buffer, job, case.nb, memcode=memcode)
     follows = follow if isinstance(follow, list) else [follow]
-    follow_results = [model.run_job(buffer, other, case.nb) for other in follows]
+    follow_results = [model.run_job(buffer, other, case.nb, memcode=memcode) for other in follows]
     timeout = job_cycles(job, case.nb)
     case.write(IRQ_ENABLE, IRQ_RESULT)
 
@@ -263,6 +263,197 @@ def case_abort_weil(nb):
     abort_sweep(case, job, samples, starts, ends, follow)
     case.read(0x030, 0x80000000 | 1021)
     return case
+
+
+# Aborts followed by new work
+
+def expect_outcomes(case, results):
+    """Accept whichever of the expected results the engine wrote, and check all its fields."""
+    for index, result in enumerate(results):
+        if index:
+            case.add("EXPECT_OR")
+        if result.status == model.STATUS_ABORTED:
+            case.add(f"EXPECT_RES RES_INFO 0x{result.registers()[0x100]:08X} 0x8007FFFF")
+        else:
+            case.expect_empty(result)
+    case.add("CHECK_RESULT_ANY")
+    case.cycles += 200
+
+
+def aborted(job):
+    return model.Result(status=model.STATUS_ABORTED, tag=job.tag)
+
+
+def short_job(tag, **fields):
+    values = dict(seg_len=32, seg_count=2, fft_size=16, freq_count=1, freq_step_bins=8,
+                  phase_start=100, phase_count=32, carr_start=model.carrier_word(-300.0, FS_HZ),
+                  carr_step=0, coh_shift=1, nc_shift=8)
+    values.update(fields)
+    return ca_job(12, tag, **values)
+
+
+def run_checked(case, samples, job):
+    result = model.run_job(samples, job, case.nb)
+    check_clean(result, case.name)
+    case.push(job)
+    case.wait_result(job_cycles(job, case.nb))
+    case.expect(result)
+
+
+def case_abort_restart(nb):
+    case = Case("ctl_abort_restart", nb, "capture, abort 10 cycles later and a new capture a few "
+                "cycles after the abort, while the strobes go on every 3 cycles")
+    stream = ca_samples(12, 160, 400.0, -300.0, 50.0, 260)
+    case.files["stream.hex"] = stream
+    case.write(IRQ_STATUS, 0x7)
+    # A gap that is a multiple of 3 would put a strobe in the cycle the second capture completes
+    for gap in (4, 5, 7, 8, 10, 11, 16, 40):
+        case.comment(f"second capture {gap} cycles after the abort")
+        case.write(CAP_LEN, 64)
+        case.add("CAPTURE stream.hex 3 3 0")
+        case.add("AFTER 10")
+        case.add("ABORT")
+        case.add(f"AFTER {gap}")
+        case.write(CTRL, CAPTURE)
+        # Strobe k lands 1 + 3k cycles after the first capture completes
+        skipped = (10 + gap - 1) // 3 + 1
+        case.wait_status(ST_CAP_BUSY | ST_CAP_VALID, ST_CAP_VALID, 64 * 3 + 200)
+        case.read(CAP_COUNT, 64)
+        case.read(CAP_TAG, case.sample_count + skipped)
+        case.read(IRQ_STATUS, IRQ_CAPTURE)
+        case.write(IRQ_STATUS, IRQ_CAPTURE)
+        case.add(f"WAIT_STREAM {3 * len(stream) + 100}")
+        case.sample_count += len(stream)
+        case.read(SAMPLE_COUNT, case.sample_count)
+        case.read(STATUS, ST_CAP_VALID)
+
+        case.comment("a job on the new buffer")
+        run_checked(case, stream[skipped:skipped + 64], short_job(case.tag()))
+        case.read(IRQ_STATUS, IRQ_RESULT)
+        case.write(IRQ_STATUS, IRQ_RESULT)
+        case.read(STATUS, ST_CAP_VALID)
+    return case
+
+
+def case_abort_queued(nb):
+    case = Case("ctl_abort_queued", nb, "abort of a capture with eight jobs queued, and a second "
+                "abort while those jobs end NO_CAPTURE one after another")
+    samples = ca_samples(12, 64, 400.0, -300.0, 50.0, 261)
+    for delay in (32, 20, 24, 28, 36, 40, 48):
+        case.comment(f"second abort {delay} cycles after the first")
+        case.write(CAP_LEN, 1024)
+        case.write(CTRL, CAPTURE)
+        jobs = [short_job(case.tag()) for _ in range(8)]
+        for job in jobs:
+            case.push(job, runs_to_end=False)
+        case.read(STATUS, ST_CAP_BUSY | ST_QUEUE_FULL | 8)
+        case.add("ABORT")
+        case.add(f"AFTER {delay}")
+        case.add("ABORT")
+        # Four results fill the FIFO, so only the first four jobs can meet the second abort
+        for index, job in enumerate(jobs):
+            empty = model.run_job(None, job, nb)
+            case.wait_result(2000)
+            if index < 4:
+                expect_outcomes(case, [empty, aborted(job)])
+            else:
+                case.expect(empty)
+        case.read(STATUS, 0)
+        case.read(CAP_COUNT, 0)
+
+        case.comment("a capture and a job after the aborts")
+        case.capture(f"capture{delay}.hex", samples, (1, 1))
+        run_checked(case, samples, short_job(case.tag()))
+    return case
+
+
+def case_abort_capture_end(nb):
+    case = Case("ctl_abort_capture_end", nb, "abort swept over the end of a capture with a job "
+                "queued behind it")
+    stream = ca_samples(12, 64, 400.0, -300.0, 50.0, 262)
+    case.files["stream.hex"] = stream
+    # Sample 63 is strobed 190 cycles after the capture completes
+    last = 1 + 3 * 63
+    window = 40
+    offsets = [150, last - 6, last - 3] + list(range(last - 1, last + 30)) + [last + 50, last + 120]
+    for offset in offsets:
+        job = short_job(case.tag(), freq_count=3, phase_count=64)
+        done = model.run_job(stream, job, nb)
+        check_clean(done, case.name)
+        case.comment(f"abort {offset} cycles after the capture")
+        case.write(CAP_LEN, 64)
+        case.stage(job)
+        case.add("CAPTURE stream.hex 3 3 0")
+        case.add("MARK")
+        case.write(CTRL, PUSH)
+        case.add(f"AFTER {offset} mark")
+        case.add("ABORT")
+        case.wait_result(job_cycles(job, nb))
+        # Before the last strobe the abort stops the capture. Near the end of the capture it may
+        # also come before the job starts, and then has no effect, or abort the started job.
+        if offset < last:
+            case.expect(model.run_job(None, job, nb))
+        elif offset < last + window:
+            expect_outcomes(case, [model.run_job(None, job, nb), done, aborted(job)])
+        else:
+            case.expect_status(job.tag, model.STATUS_ABORTED)
+        case.add(f"WAIT_STREAM {3 * len(stream) + 100}")
+        case.sample_count += len(stream)
+        case.read(SAMPLE_COUNT, case.sample_count)
+        case.read(STATUS, 0, 0xFFFFFFFF & ~ST_CAP_VALID)
+
+        case.comment("a capture and a job after the abort")
+        case.capture(f"capture{offset}.hex", stream, (1, 1))
+        run_checked(case, stream, short_job(case.tag()))
+    return case
+
+
+def case_abort_block(nb):
+    case = Case("ctl_abort_block", nb, "abort swept over a memory-code job with short passes, two "
+                "groups and five points, whose block commands wait for the noncoherent stage")
+    chips = [random.Random(14).getrandbits(1) for _ in range(4096)]
+    samples = model.signal.make_samples(400, FS_HZ, chips[:200], base.CHIP_RATE_HZ, 37.0, 300.0,
+                                        50.0, 263)
+    case.capture("capture.hex", samples, (1, 1))
+    for index in range(128):
+        case.write(MEMCODE + 4 * index, sum(chips[32 * index + j] << j for j in range(32)))
+    job = ca_job(1, 0xB1, code_src=2, code_len=200, seg_len=32, seg_count=2, fft_size=16,
+                 freq_count=5, freq_step_bins=8, code_start=0x40000000, phase_start=0,
+                 phase_count=64, coh_shift=1, nc_shift=8, excl_phase=1, excl_bin=1,
+                 carr_start=model.carrier_word(-2 * FS_HZ / 64, FS_HZ),
+                 carr_step=model.carrier_word(FS_HZ / 64, FS_HZ))
+    assert job.groups(nb) == 2, job
+    check_clean(model.run_job(samples, job, nb, memcode=chips), case.name)
+    follow = job.copy(tag=0xB2, freq_count=1, phase_start=60, phase_count=16)
+    starts = list(range(150, 1200, 7)) + [1500, 2200, 3100, 4000]
+    abort_sweep(case, job, samples, starts, [], follow, memcode=chips)
+    return case
+
+
+def case_abort_block_ca(nb):
+    case = Case("ctl_abort_block_ca", nb, "abort swept over a C/A job with short passes and "
+                "three points on the product build, whose block commands wait for the "
+                "noncoherent stage")
+    samples = ca_samples(9, 400, 150.0, 800.0, 50.0, 264)
+    case.capture("capture.hex", samples, (1, 1))
+    job = ca_job(9, 0xC1, seg_len=32, seg_count=4, fft_size=16, freq_count=3, freq_step_bins=8,
+                 phase_start=200, phase_count=256, carr_start=model.carrier_word(800.0, FS_HZ),
+                 carr_step=model.carrier_word(FS_HZ / 64, FS_HZ), coh_shift=1, nc_shift=8)
+    check_clean(model.run_job(samples, job, nb), case.name)
+    follow = job.copy(tag=0xC2, freq_count=1, phase_count=32)
+    starts = list(range(1300, 2300, 25))
+    abort_sweep(case, job, samples, starts, [], follow)
+    return case
+
+
+def on_product(build, suffix="_product"):
+    """The case on the product build, in a folder of its own."""
+    def build_product(nb):
+        case = build(base.PRODUCT_BRANCHES)
+        case.name += suffix
+        return case
+    build_product.__name__ = f"{build.__name__}_product"
+    return build_product
 
 
 # SCPC aborts
@@ -1042,6 +1233,9 @@ def traffic_case(seed, steps):
 CASES = [
     case_abort_l16, case_abort_l40, case_abort_multi, case_abort_weil, case_abort_capture,
     case_abort_scpc_sine, case_abort_scpc_boundary, case_abort_scpc_cosine,
+    case_abort_restart, case_abort_queued, case_abort_capture_end, case_abort_block,
+    on_product(case_abort_restart), on_product(case_abort_queued),
+    on_product(case_abort_capture_end), on_product(case_abort_block_ca, ""),
     case_code_change, case_errors, case_reset,
     case_grid_tiled, case_grid_aided, traffic_case(1, 50), traffic_case(2, 50), traffic_case(3, 50),
     traffic_case(4, 50),
