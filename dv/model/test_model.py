@@ -391,12 +391,12 @@ def literal_job(samples, job, nb, chips):
 
 
 SMALL_JOBS = {
-    "tiled": dict(code_len=31, seg_len=32, seg_count=3, fft_size=16, freq_step_bins=16, freq_count=2,
+    "tiled": dict(code_len=31, seg_len=32, seg_count=16, fft_size=16, freq_step_bins=16, freq_count=2,
                   repeats=2, phase_start=50, phase_count=20, coh_shift=2, nc_shift=6, excl_phase=1, excl_bin=1),
     "stepped": dict(code_len=29, seg_len=33, seg_count=5, fft_size=32, freq_step_bins=10, freq_count=2,
                     repeats=1, phase_start=3, phase_count=58, coh_shift=1, nc_shift=3, excl_phase=2, excl_bin=3,
                     window_offset=7),
-    "scpc": dict(code_len=25, seg_len=40, seg_count=2, fft_size=16, freq_step_bins=16, freq_count=1,
+    "scpc": dict(code_len=25, seg_len=40, seg_count=16, fft_size=16, freq_step_bins=16, freq_count=1,
                  repeats=2, phase_start=45, phase_count=12, coh_shift=1, nc_shift=9, excl_phase=0, excl_bin=0,
                  subcarrier=2, scpc=1),
     "loud": dict(code_len=31, seg_len=64, seg_count=16, fft_size=16, freq_step_bins=16, freq_count=1,
@@ -551,6 +551,16 @@ def test_push_error(changes, error):
     assert gps_job(**changes).push_error() == error
 
 
+@pytest.mark.parametrize("size", [16, 32, 64])
+def test_tiled_needs_full_segments(size):
+    job = gps_job(seg_len=256, fft_size=size, freq_count=4)
+    assert job.copy(seg_count=size - 1, freq_step_bins=size).push_error() == 2
+    assert job.copy(seg_count=4, freq_step_bins=size).push_error() == 2
+    assert job.copy(seg_count=size, freq_step_bins=size).push_error() == 0
+    assert job.copy(seg_count=size - 1, freq_step_bins=size // 2).push_error() == 0
+    assert job.copy(seg_count=4, freq_step_bins=size // 2).push_error() == 0
+
+
 def test_result_registers():
     result = mrj_model.Result(status=0, detected=1, saturated=1, noise=0x1234_5678, tag=0xCAFE,
                               peaks=[mrj_model.Peak(4000, 43, -8, 2045), mrj_model.Peak(300, 0, 7, 0)])
@@ -616,7 +626,7 @@ def test_full_search_time():
 def test_boc_weil_signal_found(sub, scpc):
     fs = 4.092e6
     job = Job(code_src=1, code_len=1023, weil_prime=1031, weil_index=200, weil_pos=9, weil_mode=1,
-              subcarrier=sub, scpc=scpc, seg_len=1023, seg_count=8, fft_size=16, freq_step_bins=16, freq_count=1,
+              subcarrier=sub, scpc=scpc, seg_len=1023, seg_count=8, fft_size=16, freq_step_bins=8, freq_count=1,
               carr_start=mrj_model.carrier_word(-1500.0, fs), code_start=mrj_model.code_word(CHIP_RATE, fs),
               phase_start=400, phase_count=100, coh_shift=5, nc_shift=14, excl_phase=2, excl_bin=1)
     chips = codes.weil_chips(job)

@@ -177,6 +177,8 @@ class Job:
             return False
         if j.freq_step_bins % 2 or not 2 <= j.freq_step_bins <= j.fft_size:
             return False
+        if j.freq_step_bins == j.fft_size and j.seg_count < j.fft_size:
+            return False
         if j.phase_start >= 2 * j.code_len:
             return False
         if not 1 <= j.phase_count <= 2 * j.code_len:
