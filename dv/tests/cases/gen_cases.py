@@ -218,7 +218,7 @@ def tiled_plan(centre_first_hz, seg_len):
 
 def ca_job(prn, tag, **fields):
     values = dict(
-        tag=tag, code_src=0, code_len=CA_LEN, seg_len=256, seg_count=8, fft_size=16, repeats=1,
+        tag=tag, code_src=0, code_len=CA_LEN, seg_len=128, seg_count=16, fft_size=16, repeats=1,
         freq_count=3, freq_step_bins=16, code_start=model.code_word(CHIP_RATE_HZ, FS_HZ),
         code_step=0, phase_start=0, phase_count=64, coh_shift=2, nc_shift=10,
         excl_phase=3, excl_bin=2, thresh_pn=0x0800, thresh_12=0x0180)
@@ -416,7 +416,8 @@ def case_gps_detect(nb):
         samples = ca_samples(prn, count, phase, doppler, 50.0, 10 + index)
         result = model.run_job(samples, job, nb)
         check_clean(result, case.name)
-        absolute = round((doppler + FS_HZ / 256) / (FS_HZ / 256 / 16))
+        width = FS_HZ / job.seg_len
+        absolute = round((doppler + width) / (width / 16))
         expect_detection(f"{case.name}/{label}", result, 2 * phase, CA_LEN, absolute, job)
         case.capture(f"{label}.hex", samples)
         case.read(IRQ_STATUS, IRQ_CAPTURE)
@@ -451,10 +452,10 @@ def case_code_edge(nb):
 
 def case_doppler(nb):
     case = Case("top_doppler_tiled", nb,
-                "Doppler at point boundaries and bin edges, tiled N = 16 with M = 256")
-    seg_len = 256
+                "Doppler at point boundaries and bin edges, tiled N = 16 with M = 128")
+    seg_len = 128
     width = FS_HZ / seg_len
-    # GPS target: 2 kHz points of 16 bins of 125 Hz; here M is a quarter, so offsets scale with fs / M
+    # GPS target: 2 kHz points of 16 bins of 125 Hz; here M is an eighth, so offsets scale with fs / M
     scale = width / 2000.0
     centre_first = -width
     plan = (
@@ -471,7 +472,7 @@ def case_doppler(nb):
         job = ca_job(11 + index, case.tag(), seg_len=seg_len, phase_start=300, phase_count=32,
                      freq_count=3, **tiled_plan(centre_first, seg_len))
         absolute = round((doppler - centre_first) / (width / 16))
-        detect_job(case, label, 11 + index, 152.0 + index, doppler, job, seed=40 + index,
+        detect_job(case, label, 11 + index, 152.0 + index, doppler, job, seed=140 + index,
                    absolute_bin=absolute)
     return case
 
@@ -513,16 +514,17 @@ def case_saturate(nb):
 
 def case_repeats(nb):
     case = Case("top_repeats", nb, "R = 2 and R = 4 on one capture")
-    seg_len = 128
-    count = 4 * seg_len * 8 + 640
+    seg_len, seg_count = 128, 16
+    count = 4 * seg_len * seg_count + 640
     samples = ca_samples(8, count, 333.3, -800.0, 48.0, 71)
     case.capture("capture.hex", samples)
     for repeats, offset in ((2, 640), (4, 0), (4, 641)):
         phase = (333.3 + offset * CHIP_RATE_HZ / FS_HZ) % CA_LEN
-        job = ca_job(8, case.tag(), seg_len=seg_len, repeats=repeats, window_offset=offset,
+        job = ca_job(8, case.tag(), seg_len=seg_len, seg_count=seg_count, repeats=repeats,
+                     window_offset=offset,
                      phase_start=round(2 * phase) - 20, phase_count=64)
         case.comment(f"R = {repeats}, window offset {offset}")
-        if offset + repeats * seg_len * 8 > count:
+        if offset + repeats * seg_len * seg_count > count:
             result = model.run_job(samples, job, nb)
             assert result.status == model.STATUS_BAD_WINDOW
         else:
@@ -596,11 +598,11 @@ def case_code_limit(nb):
 
     case.comment("detection at three quarter-chips a sample")
     fs_hz = CHIP_RATE_HZ / 0.75
-    count = 256 * 8
+    count = 128 * 16
     samples = model.signal.make_samples(count, fs_hz, model.codes.ca_chips(4), CHIP_RATE_HZ, 50.5,
                                         400.0, 50.0, 91)
     job = ca_job(4, case.tag(), code_start=limit, freq_count=1, phase_start=90, phase_count=32,
-                 carr_start=0, carr_step=model.carrier_word(fs_hz / 256, fs_hz))
+                 carr_start=0, carr_step=model.carrier_word(fs_hz / 128, fs_hz))
     result = model.run_job(samples, job, nb)
     check_clean(result, case.name)
     expect_detection(case.name, result, 101.0, CA_LEN)
@@ -749,8 +751,8 @@ def case_result_fifo(nb):
 
 def case_spacing40(nb):
     case = Case("top_spacing40", nb, "capture at the real 40-cycle strobe spacing")
-    job = ca_job(22, case.tag(), seg_len=128, phase_start=60, phase_count=32, freq_count=1,
-                 **tiled_plan(0.0, 128))
+    job = ca_job(22, case.tag(), seg_len=64, phase_start=60, phase_count=32, freq_count=1,
+                 **tiled_plan(0.0, 64))
     detect_job(case, "slow", 22, 40.0, 600.0, job, seed=131, spacing=(40, 40))
     return case
 

@@ -148,10 +148,10 @@ def case_abort_l40(nb):
 def case_abort_multi(nb):
     case = Case("ctl_abort_multi", nb, "abort of a tiled job with two groups and R = 2, whose passes "
                 "overlap in the pipeline, at offsets spread over the whole run")
-    samples = ca_samples(8, 2 * 64 * 8, 12.25, 900.0, 50.0, 203)
+    samples = ca_samples(8, 2 * 32 * 16, 12.25, 900.0, 50.0, 203)
     case.capture("capture.hex", samples)
-    job = ca_job(8, 0x51, seg_len=64, seg_count=8, fft_size=16, freq_count=2, repeats=2,
-                 phase_start=0, phase_count=64, **tiled_plan(-FS_HZ / 64 / 2, 64))
+    job = ca_job(8, 0x51, seg_len=32, seg_count=16, fft_size=16, freq_count=2, repeats=2,
+                 phase_start=0, phase_count=64, **tiled_plan(-FS_HZ / 32 / 2, 32))
     follow = job.copy(tag=0x52)
     starts = [2, 700, 1500, 2600, 3900, 5100, 6400, 7777]
     ends = [0, 1, 3, 9, 27, 81, 243, 729]
@@ -445,9 +445,9 @@ def case_errors(nb):
     refused(good.copy(freq_step_bins=3))
     refused(good.copy(freq_step_bins=15))
     refused(good.copy(freq_step_bins=18))
-    accepted(good.copy(tag=next(tag), freq_step_bins=16))
+    accepted(good.copy(tag=next(tag), seg_count=16, freq_step_bins=16))
     refused(good.copy(fft_size=32, freq_step_bins=34))
-    accepted(good.copy(tag=next(tag), fft_size=32, freq_step_bins=32))
+    accepted(good.copy(tag=next(tag), seg_count=32, fft_size=32, freq_step_bins=32))
 
     case.comment("first phase and phase count")
     accepted(good.copy(tag=next(tag), phase_start=2045, phase_count=1))
@@ -462,7 +462,7 @@ def case_errors(nb):
     refused(good.copy(code_start=limit + 1), ERR_CODE_STEP)
     accepted(good.copy(tag=next(tag), subcarrier=1, scpc=1, code_start=scpc_limit))
     refused(good.copy(subcarrier=1, scpc=1, code_start=scpc_limit + 1), ERR_CODE_STEP)
-    tiled = good.copy(freq_count=2, freq_step_bins=16, code_step=0x100)
+    tiled = good.copy(freq_count=2, seg_count=16, freq_step_bins=16, code_step=0x100)
     accepted(tiled.copy(tag=next(tag), code_start=0x100))
     refused(tiled.copy(code_start=0xFF), ERR_CODE_STEP)
     accepted(tiled.copy(tag=next(tag), code_start=limit - 2 * 0x100))
@@ -679,7 +679,7 @@ def no_alias(result, job, label):
 def case_grid_tiled(nb):
     case = Case("ctl_grid_tiled", nb, "tiled N = 32 edges: lowest and highest searched bin, "
                 "point boundary, 50 Hz either side, 900 and 950 Hz from a centre, a negative bin")
-    seg_len, points, size = 128, 3, 32
+    seg_len, points, size = 64, 3, 32
     width = FS_HZ / seg_len
     bin_hz = width / size
     centre_first = -width
@@ -695,7 +695,7 @@ def case_grid_tiled(nb):
         ("negative_bin", centre_first + 2 * width - 3.0 * bin_hz, 2, -3),
     ]
     for index, (label, doppler, point, bin_) in enumerate(plan):
-        job = ca_job(21 + index, case.tag(), seg_len=seg_len, seg_count=16, fft_size=size,
+        job = ca_job(21 + index, case.tag(), seg_len=seg_len, seg_count=size, fft_size=size,
                      freq_step_bins=size, freq_count=points, phase_start=1000, phase_count=32,
                      **tiled_plan(centre_first, seg_len))
         result = grid_detect(case, label, 21 + index, 507.0 + index, doppler, job, 210 + index,
@@ -740,8 +740,8 @@ def case_grid_aided(nb):
     width = FS_HZ / seg_len
     bin_hz = width / size
     doppler = 2.5 * bin_hz + 0.5 * 8 * bin_hz
-    job = ca_job(25, case.tag(), seg_len=seg_len, fft_size=size, freq_step_bins=8, freq_count=3,
-                 phase_start=700, phase_count=40, carr_start=0,
+    job = ca_job(25, case.tag(), seg_len=seg_len, seg_count=8, fft_size=size, freq_step_bins=8,
+                 freq_count=3, phase_start=700, phase_count=40, carr_start=0,
                  carr_step=model.carrier_word(8 * bin_hz, FS_HZ))
     samples = ca_samples(25, count, 360.0, doppler, 50.0, 222)
     job, result = fit_shifts(job, samples, nb)
@@ -824,6 +824,9 @@ class Traffic:
         seg_len = rng.choice((32, 48, 64))
         tiled = rng.random() < 0.4
         step = size if tiled else rng.choice((2, size // 2))
+        # Tiled points need L = N, so a tiled job takes the shortest segments
+        if tiled:
+            seg_count, seg_len = size, 32
         count = rng.choice((1, 2)) if tiled else rng.choice((1, 2, 3))
         phase_count = rng.choice((8, 20, 32, 40))
         fields = dict(seg_len=seg_len, seg_count=seg_count, fft_size=size, freq_step_bins=step,
@@ -936,7 +939,7 @@ class Traffic:
             while self.queue or len(self.fifo) == 4:
                 self.pop_one()
                 self.settle()
-        long_job = ca_job(2, 0x2000 + self.jobs, seg_len=64, seg_count=8, freq_count=40,
+        long_job = ca_job(2, 0x2000 + self.jobs, seg_len=32, seg_count=16, freq_count=40,
                           freq_step_bins=16, phase_start=0, phase_count=64)
         self.jobs += 1
         if len(self.buffer) < 512:
