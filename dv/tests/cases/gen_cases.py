@@ -512,6 +512,81 @@ def case_saturate(nb):
     return case
 
 
+def case_saturate_stages(nb):
+    case = Case("top_saturate_stages", nb, "saturated flag from a coherent clamp alone")
+    job = ca_job(5, case.tag(), seg_len=256, seg_count=4, freq_count=1, freq_step_bins=8,
+                 carr_start=0, carr_step=0x00100000, code_start=0x80000000, code_step=0,
+                 phase_start=0, phase_count=256, coh_shift=0, nc_shift=31, excl_phase=1,
+                 excl_bin=1, thresh_pn=0x0400, thresh_12=0x0180)
+    samples = model.signal.make_samples(4096, FS_HZ, model.codes.ca_chips(5), CHIP_RATE_HZ, 1.5,
+                                        0.0, 0.0, 161, amplitude=3.0)
+    result = model.run_job(samples, job, nb)
+    check_clean(result, case.name)
+    clamps = result.details["clamps_any_branch"]
+    assert result.saturated and clamps == dict(coherent=True, fft=False, power=False,
+                                                   accumulate=False), clamps
+    case.comment("signal at three noise deviations, coherent sums beyond 127 with no shift")
+    case.capture("strong.hex", samples, spacing=(1, 1))
+    case.push(job)
+    case.wait_result(job_cycles(job, nb))
+    case.expect(result)
+
+    # The FFT input is an 8-bit value scaled by 128, and every stage halves, so no FFT output
+    # can reach 32767 and an FFT-only clamp cannot be built from a capture.
+    job = job.copy(tag=case.tag(), coh_shift=4)
+    result = model.run_job(samples, job, nb)
+    check_clean(result, case.name)
+    assert not result.saturated, result.details["clamps_any_branch"]
+    case.comment("same capture with a coherent shift of 4, no clamp anywhere")
+    case.push(job)
+    case.wait_result(job_cycles(job, nb))
+    case.expect(result)
+    return case
+
+
+def case_tiled_segments(nb):
+    case = Case("top_tiled_segments", nb, "tiled points with fewer segments than FFT points")
+
+    def tiled_job(tag, size, seg_count, **fields):
+        return ca_job(1, tag, seg_len=32, seg_count=seg_count, fft_size=size, freq_step_bins=size,
+                      freq_count=1, phase_count=32, **fields)
+
+    case.comment("one job waits behind a capture that has no strobes yet")
+    cap_len = 64
+    case.write(CAP_LEN, cap_len)
+    case.write(CTRL, CAPTURE)
+    jobs = [bad_window_job(case, 0x300)]
+    case.push(jobs[0])
+    case.read(STATUS, ST_CAP_BUSY | 1)
+
+    case.comment("S = N with L below N is refused and leaves the queue as it was")
+    for size in (16, 32, 64):
+        for seg_count in (1, size // 2, size - 1):
+            case.push_refused(tiled_job(0x3FF, size, seg_count), ERR_FIELD)
+    case.push_refused(tiled_job(0x3FF, 16, 8, code_start=0xFFFFFFFF), ERR_FIELD)
+    case.read(STATUS, ST_CAP_BUSY | 1)
+
+    case.comment("the same jobs with L = N, and S = N / 2 with L below N")
+    accepted = [tiled_job(0x310 + index, size, size) for index, size in enumerate((16, 32, 64))]
+    accepted.append(tiled_job(0x313, 32, 8).copy(freq_step_bins=16))
+    for job in accepted:
+        assert job.push_error(nb) == 0
+        case.push(job)
+    jobs += accepted
+    case.read(STATUS, ST_CAP_BUSY | len(jobs))
+
+    case.comment("the capture ends and every queued job reports a bad window")
+    case.strobes(cap_len)
+    buffer = [0] * cap_len
+    for job in jobs:
+        result = model.run_job(buffer, job, nb)
+        assert result.status == model.STATUS_BAD_WINDOW
+        case.wait_result(20000)
+        case.expect(result)
+    case.read(STATUS, ST_CAP_VALID)
+    return case
+
+
 def case_repeats(nb):
     case = Case("top_repeats", nb, "R = 2 and R = 4 on one capture")
     seg_len, seg_count = 128, 16
@@ -817,6 +892,8 @@ CASES = [
     (case_doppler, LAYOUT_BRANCHES),
     (case_l40, LAYOUT_BRANCHES),
     (case_saturate, LAYOUT_BRANCHES),
+    (case_saturate_stages, LAYOUT_BRANCHES),
+    (case_tiled_segments, LAYOUT_BRANCHES),
     (case_repeats, LAYOUT_BRANCHES),
     (case_l40_then_l16, LAYOUT_BRANCHES),
     (case_code_limit, LAYOUT_BRANCHES),
