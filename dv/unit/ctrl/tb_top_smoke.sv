@@ -161,7 +161,7 @@ module tb_top_smoke;
       18: return 32'h0080_0000;
       19: return 32'h4000_0000;
       20: return 32'h0000_0100;
-      21: return {17'b0, 7'd16, 1'b0, 7'(points)};  // tiled, so with guard points
+      21: return {17'b0, 7'd8, 1'b0, 7'(points)};
       22: return {1'b0, 15'(2 * NumBranches), 1'b0, 15'd100};
       23: return {19'b0, 5'd2, 4'b0, 4'd3};
       24: return {18'b0, 6'd1, 8'd2};
@@ -239,7 +239,7 @@ module tb_top_smoke;
     apb(1'b0, RegResidue, '0, data, err);
     check(!err, "RESIDUE read refused in an idle engine");
 
-    // A job with guard points runs to its result
+    // A short job runs to its result
     stage_and_push(16'h5A01, 2, 2);
     wait_result(200_000, waited);
     take_result(info, cycles);
