@@ -523,23 +523,37 @@ def case_saturate_stages(nb):
     result = model.run_job(samples, job, nb)
     check_clean(result, case.name)
     clamps = result.details["clamps_any_branch"]
-    assert result.saturated and clamps == dict(coherent=True, fft=False, power=False,
-                                                   accumulate=False), clamps
+    only_coherent = dict(coherent=True, fft=False, power=False, accumulate=False)
+    assert result.saturated and clamps == only_coherent, clamps
     case.comment("signal at three noise deviations, coherent sums beyond 127 with no shift")
     case.capture("strong.hex", samples, spacing=(1, 1))
     case.push(job)
     case.wait_result(job_cycles(job, nb))
     case.expect(result)
 
-    # The FFT input is an 8-bit value scaled by 128, and every stage halves, so no FFT output
-    # can reach 32767 and an FFT-only clamp cannot be built from a capture.
-    job = job.copy(tag=case.tag(), coh_shift=4)
-    result = model.run_job(samples, job, nb)
+    # Cells within range, so the flag still comes from the coherent clamp alone
+    tag = case.tag()
+    for nc_shift in range(32):
+        trial = job.copy(tag=tag, nc_shift=nc_shift)
+        result = model.run_job(samples, trial, nb)
+        clamps = result.details["clamps_any_branch"]
+        if not (clamps["power"] or clamps["accumulate"]):
+            break
     check_clean(result, case.name)
-    assert not result.saturated, result.details["clamps_any_branch"]
-    case.comment("same capture with a coherent shift of 4, no clamp anywhere")
-    case.push(job)
-    case.wait_result(job_cycles(job, nb))
+    assert result.saturated and clamps == only_coherent, clamps
+    case.comment(f"same capture, noncoherent shift {nc_shift}, cells below the power limit")
+    case.push(trial)
+    case.wait_result(job_cycles(trial, nb))
+    case.expect(result)
+
+    # The FFT input is an 8-bit value scaled by 128 and every stage halves, so no output goes
+    # much beyond 23,170 and an FFT-only clamp cannot be built from a capture.
+    trial, result = fit_shifts(job.copy(tag=case.tag()), samples, nb)
+    check_clean(result, case.name)
+    assert not result.saturated and result.detected
+    case.comment(f"same capture, shifts {trial.coh_shift} and {trial.nc_shift}, no clamp anywhere")
+    case.push(trial)
+    case.wait_result(job_cycles(trial, nb))
     case.expect(result)
     return case
 
