@@ -570,7 +570,7 @@ def case_tiled_segments(nb):
     case.write(CAP_LEN, cap_len)
     case.write(CTRL, CAPTURE)
     jobs = [bad_window_job(case, 0x300)]
-    case.push(jobs[0])
+    case.push(jobs[0], runs_to_end=False)
     case.read(STATUS, ST_CAP_BUSY | 1)
 
     case.comment("S = N with L below N is refused and leaves the queue as it was")
@@ -585,7 +585,7 @@ def case_tiled_segments(nb):
     accepted.append(tiled_job(0x313, 32, 8).copy(freq_step_bins=16))
     for job in accepted:
         assert job.push_error(nb) == 0
-        case.push(job)
+        case.push(job, runs_to_end=False)
     jobs += accepted
     case.read(STATUS, ST_CAP_BUSY | len(jobs))
 
