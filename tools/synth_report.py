@@ -101,6 +101,14 @@ def verdict(passed):
 
 
 def report(args):
+    """Print the figures and return the specification's limits that the acquisition engine misses."""
+    misses = []
+
+    def check(passed, figure):
+        if not passed and args.top == PRODUCT_TOP:
+            misses.append(figure)
+        return verdict(passed)
+
     flops = flop_cells(args.lib)
     flat_stat = parse_stat(args.timing / "stat.txt")
     flat = totals(flat_stat, args.top, args.timing / "stat.txt")
@@ -127,10 +135,12 @@ def report(args):
         print(f"  SRAM bits {bits:,} in {sum(macros.values())} macros, plan's budget "
               f"{TRACKING_SRAM_BITS:,}, {verdict(bits <= TRACKING_SRAM_BITS)}")
         total = sum(count for cell, count in flat["cells"].items() if cell in flops)
+        if total == 0:
+            raise Missing(f"flip-flops in {args.timing / 'stat.txt'}")
         print(f"  flip-flops {total:,}, plan's budget {TRACKING_FLOPS:,}, {verdict(total <= TRACKING_FLOPS)}")
     elif args.top == PRODUCT_TOP:
-        print(f"  SRAM bits {bits:,} in {sum(macros.values())} macros, limit {SRAM_BITS:,}, "
-              f"{verdict(bits <= SRAM_BITS)}")
+        print(f"  SRAM bits {bits:,} in {sum(macros.values())} macros, specification's limit {SRAM_BITS:,}, "
+              f"{check(bits <= SRAM_BITS, 'SRAM bits')}")
     else:
         print(f"  SRAM bits {bits:,} in {sum(macros.values())} macros")
 
@@ -142,6 +152,8 @@ def report(args):
             if module not in kept_stat:
                 raise Missing(f"the kept module {module} in {args.counts / 'stat.txt'}")
         branch = sum(count for cell, count in kept_stat[BRANCH]["cells"].items() if cell in flops)
+        if branch == 0:
+            raise Missing(f"flip-flops of {BRANCH} in {args.counts / 'stat.txt'}")
         array = kept_stat[ARRAY]["submodules"].get(BRANCH, 0)
         if array != args.branches:
             raise Missing(f"{args.branches} branches in {ARRAY} (found {array})")
@@ -149,11 +161,11 @@ def report(args):
                                            if cell in flops)
         line, feed = line_register_flops(args.counts / "netlist.v", flops)
         per_branch = (array_flops + line) / array
-        print(f"  flip-flops of one branch {branch}, limit {FLOPS_PER_BRANCH}, "
-              f"{verdict(branch <= FLOPS_PER_BRANCH)}")
-        print(f"  flip-flops of the array and shift line per branch {per_branch:.2f} "
-              f"({array_flops:,} + {line}, {feed} more in the line's feed), limit {FLOPS_PER_BRANCH}, "
-              f"{verdict(per_branch <= FLOPS_PER_BRANCH)}")
+        print(f"  flip-flops of one branch {branch}, specification's limit {FLOPS_PER_BRANCH}, "
+              f"{check(branch <= FLOPS_PER_BRANCH, 'flip-flops of one branch')}")
+        print(f"  flip-flops of the array and shift line per branch {per_branch:.3f} "
+              f"({array_flops:,} + {line}, {feed} more in the line's feed), specification's limit {FLOPS_PER_BRANCH}, "
+              f"{check(per_branch <= FLOPS_PER_BRANCH, 'flip-flops of the array per branch')}")
 
     # Setup slack, and the endpoints before repair
     log = read(args.timing / "synth.log")
@@ -169,8 +181,9 @@ def report(args):
         raise Missing(f"endpoints of report_checks in {args.timing / 'synth.log'}")
     late = sum(1 for value in endpoints if value < 0)
     more = " or more" if late == len(endpoints) else ""
-    print(f"  setup slack {slack:+.2f} ns, layout estimate of the flat run, {verdict(slack >= 0)}")
+    print(f"  setup slack {slack:+.2f} ns, layout estimate of the flat run, {check(slack >= 0, 'setup slack')}")
     print(f"  before repair with ideal clocks {min(endpoints):+.2f} ns, {late}{more} endpoints below zero")
+    return misses
 
 
 def main():
@@ -182,9 +195,12 @@ def main():
     parser.add_argument("--lib", required=True, action="append", help="Liberty file, once each")
     args = parser.parse_args()
     try:
-        report(args)
+        misses = report(args)
     except Missing as missing:
         print(f"synth_report: cannot find {missing}", file=sys.stderr)
+        return 1
+    if misses:
+        print(f"synth_report: {args.top} misses the specification's limit of {', '.join(misses)}", file=sys.stderr)
         return 1
     return 0
 
