@@ -8,6 +8,21 @@ in its section below. A failing test stays in the suite, is marked with
 not pass yet runs in ``make formal`` from the list ``FORMAL_KNOWN`` and is
 listed here as well.
 
+Next to ``known_issue``, the field ``known_failure`` states how the test
+fails. Its ``match`` list holds regular expressions that must each match a
+line of the simulator's output, and its optional ``allow`` list holds those of
+further failure lines that may appear, for example in one seed only. A
+failure line is one that starts with ``ERROR`` or ``FATAL`` (the simulator's
+``$error``, ``$fatal`` and assertion messages, and the testbenches' own error
+lines), contains ``error:`` or ``fatal:`` (compile errors and Verilator's
+``%Error``), contains ``TEST FAILED``, or contains ``mismatch`` other than a
+count of zero. ``dv/run.py`` prints a failing run as ``KNOWN`` only when every
+``match`` pattern is found and every failure line matches a pattern of either
+list. Any other failure is printed as ``FAIL`` with the reason and fails the
+run, and so is a time-out, a failed preparation, or an exit code with no
+failure line. A listed test that passes is printed as ``PASS (listed as
+known)`` and does not fail the run, but its entries should then be removed.
+
 Acquisition engine
 ------------------
 
@@ -141,19 +156,23 @@ Failing tests
    * - ``trk_top_update_offsets``
      - Updates land at 50 of the 52 offsets of their channel's
        fetch-to-write-back window, every one equal to the model, but never at
-       offset 0, the cycle of the channel's own visit command, nor, since this
-       round's loop and correlator changes moved the update times, at
-       offset 44. The correlator takes no loop write in a fetch cycle, and in
-       this case no update was offered in one either, so the test cannot
-       reach offset 0 as it stands.
+       offset 0, the cycle of the channel's own visit command, nor at
+       offset 44, where the present loop and correlator timing places no
+       update of the case. The correlator takes no loop write in a fetch
+       cycle, and in this case no update was offered in one either, so the
+       test cannot reach offset 0 as it stands. The log shows one update
+       mismatch, "update offsets not reached: 0 44".
    * - ``trk_codegen_tiny``
      - A Weil table of prime 3 or 5 gives chip chunks too short for 2 chips a
-       clock, so the window checks of the code generator fail. Primes from 7
-       up pass, and every listed signal uses a prime above 10,000.
+       clock, so the code generator's ``WindowFilled`` and
+       ``NextWindowFilled`` assertions fail and the testbench sees wrong
+       windows. Seed 2 also fails ``ArrivalFits``. Primes from 7 up pass, and
+       every listed signal uses a prime above 10,000.
    * - ``trk_top_overrun``
      - The sample-buffer overrun needs strobes closer than R cycles, which
        break the port's rule, so the input unit's ``StrobeSpacing`` and
-       ``BufferOverrun`` checks fail. The same case built without the
+       ``BufferOverrun`` checks fail, and so do the ``NoSampleOverrun``
+       checks of seq and of the top. The same case built without the
        strobe-rule checks (``trk_top_overrun_fast_strobes``, define
        ``MRJ_TRK_FAST_STROBES``) passes: ``SAMPLE_OVERRUN`` is set, every
        channel stops and the restarts equal the model.

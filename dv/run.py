@@ -5,6 +5,7 @@ import argparse
 import fnmatch
 import glob
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -13,6 +14,44 @@ import time
 import yaml
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+# Failure messages of a log: simulator errors and fatals (assertions included),
+# compile errors, the testbenches' ERROR and TEST FAILED lines, and mismatch
+# lines other than a count of zero
+FAILURE = re.compile(r"^%?(error|fatal)\b|\b(error|fatal):|TEST FAILED|mismatch", re.IGNORECASE)
+NO_MISMATCH = re.compile(r"\bmismatches 0\b|\b0 mismatches\b")
+
+
+def check_known(entry):
+    """Compile the known_failure patterns of an entry, which a known_issue needs and nothing else may have."""
+    failure = entry.get("known_failure")
+    if bool(entry.get("known_issue")) != bool(failure):
+        raise ValueError(f"{entry['manifest']}: {entry['name']} needs known_issue and known_failure together")
+    if failure is None:
+        return
+    if not isinstance(failure, dict) or set(failure) - {"match", "allow"} or not failure.get("match"):
+        raise ValueError(f"{entry['manifest']}: {entry['name']}: known_failure takes a match list and an allow list")
+    try:
+        entry["known_patterns"] = {key: [re.compile(text) for text in failure.get(key, [])]
+                                   for key in ("match", "allow")}
+    except (re.error, TypeError) as error:
+        raise ValueError(f"{entry['manifest']}: {entry['name']}: known_failure pattern: {error}")
+
+
+def known_mismatch(test, text):
+    """Why a failed run's log departs from the failure its entry states, or an empty string when it does not."""
+    lines = text.splitlines()
+    failures = [line for line in lines if FAILURE.search(NO_MISMATCH.sub("", line))]
+    if not failures:
+        return "no failure message in the log"
+    patterns = test["known_patterns"]
+    for pattern in patterns["match"]:
+        if not any(pattern.search(line) for line in lines):
+            return f"no line matches '{pattern.pattern}'"
+    for line in failures:
+        if not any(pattern.search(line) for pattern in patterns["match"] + patterns["allow"]):
+            return f"failure not in known_failure: {line.strip()[:160]}"
+    return ""
 
 
 def load_tests(pattern, manifests=None):
@@ -24,6 +63,7 @@ def load_tests(pattern, manifests=None):
             entries = yaml.safe_load(handle) or []
         for entry in entries:
             entry["manifest"] = os.path.relpath(manifest, ROOT)
+            check_known(entry)
             tests.append(entry)
     if pattern:
         tests = [t for t in tests if any(fnmatch.fnmatch(t["name"], p) for p in pattern.split(","))]
@@ -56,9 +96,13 @@ def run_one(test, seed, sim, build_root, extra_args):
             prep = expand(test["prep"], values)
             log.write(f"# prep: {prep}\n")
             log.flush()
-            result = subprocess.run(prep, shell=True, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            try:
+                result = subprocess.run(prep, shell=True, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return name, False, f"prep time-out after {timeout} s", time.time() - start, log_path, None
             if result.returncode != 0:
-                return name, False, "prep failed", time.time() - start, log_path
+                return name, False, "prep failed", time.time() - start, log_path, None
         defines = " ".join(f"+define+{d}" for d in test.get("defines", []))
         plusargs = " ".join(expand(a, values) for a in test.get("plusargs", []))
         if sim == "verilator":
@@ -68,7 +112,7 @@ def run_one(test, seed, sim, build_root, extra_args):
         else:
             template = os.environ.get("SIM_RUN")
         if not template:
-            return name, False, "no simulator command in the environment", 0.0, log_path
+            return name, False, "no simulator command in the environment", 0.0, log_path, None
         command = expand(template, {
             "filelist": test["filelist"], "top": test["top"], "seed": seed,
             "defines": defines, "plusargs": plusargs, "out": out, "args": extra_args,
@@ -80,7 +124,7 @@ def run_one(test, seed, sim, build_root, extra_args):
             result = subprocess.run(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
                                     stderr=subprocess.STDOUT, timeout=timeout, text=True, errors="replace")
         except subprocess.TimeoutExpired:
-            return name, False, f"wall-clock time-out after {timeout} s", time.time() - start, log_path
+            return name, False, f"wall-clock time-out after {timeout} s", time.time() - start, log_path, None
         log.write(result.stdout)
     text = result.stdout
     passed_line = any(line.strip() == "TEST PASSED" for line in text.splitlines())
@@ -93,7 +137,7 @@ def run_one(test, seed, sim, build_root, extra_args):
         reason = "no TEST PASSED line"
     else:
         reason = ""
-    return name, reason == "", reason, time.time() - start, log_path
+    return name, reason == "", reason, time.time() - start, log_path, text
 
 
 def main():
@@ -108,7 +152,12 @@ def main():
                         help="read these manifests instead of every dv/**/tests.yaml")
     options = parser.parse_args()
 
-    tests = load_tests(options.only, [os.path.join(ROOT, m) for m in options.manifest])
+    try:
+        tests = load_tests(options.only, [os.path.join(ROOT, m) for m in options.manifest])
+    except ValueError as error:
+        print(f"FAIL  {error}")
+        print("0 passed, 1 failed")
+        return 1
     if not tests:
         print("no tests matched")
         print("0 passed, 1 failed")
@@ -123,18 +172,29 @@ def main():
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = [(t, pool.submit(run_one, t, s, options.sim, options.build, options.args)) for t, s in work]
         for test, future in futures:
-            name, ok, reason, seconds, log_path = future.result()
-            known = test.get("known_issue", "")
+            name, ok, reason, seconds, log_path, text = future.result()
+            # A known issue passes as KNOWN only when its log shows the stated failure and no other
+            known = bool(test.get("known_issue")) and not ok
+            if known:
+                why = "the simulator did not run to its end" if text is None else known_mismatch(test, text)
+                if why:
+                    known = False
+                    reason = f"{reason}; not the known failure: {why}"
             tag = "PASS" if ok else ("KNOWN" if known else "FAIL")
             detail = "" if ok else f" ({reason}; log {os.path.relpath(log_path, ROOT)})"
+            if ok and test.get("known_issue"):
+                detail = " (listed as known)"
             print(f"{tag:5} {name:40} {seconds:7.1f} s{detail}", flush=True)
-            results.append((ok, known, name))
+            results.append((ok, known, name, bool(test.get("known_issue"))))
 
-    passed = sum(1 for ok, _, _ in results if ok)
-    known_failed = [name for ok, known, name in results if not ok and known]
-    failed = sum(1 for ok, known, _ in results if not ok and not known)
+    passed = sum(1 for ok, _, _, _ in results if ok)
+    known_failed = [name for ok, known, name, _ in results if known]
+    known_passed = [name for ok, _, name, listed in results if ok and listed]
+    failed = sum(1 for ok, known, _, _ in results if not ok and not known)
     if known_failed:
         print(f"known issues, failing as listed in doc/known_issues.rst: {', '.join(known_failed)}")
+    if known_passed:
+        print(f"known issues that passed, to be taken off the list: {', '.join(known_passed)}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -129,14 +129,16 @@ def run_mutant(row, build, python):
          "--build", os.path.join(copy, "build", "tests")],
         cwd=copy, capture_output=True, text=True)
     output = result.stdout + result.stderr
-    # Only a failure seen by the testbench or the simulator is a kill
-    if "wall-clock time-out" in output:
+    # Only a failure seen by the testbench or the simulator is a kill. A known
+    # issue that fails as its entry states prints KNOWN, not FAIL, so it kills nothing.
+    failed = "\n".join(line for line in result.stdout.splitlines() if line.startswith("FAIL "))
+    if "wall-clock time-out" in failed:
         verdict = "time-out"
-    elif "no simulator command" in output:
+    elif "no simulator command" in failed:
         verdict = "not run"
-    elif "testbench reported a failure" in output or "exit code" in output:
+    elif "testbench reported a failure" in failed or "exit code" in failed:
         verdict = "killed"
-    elif "prep failed" in output:
+    elif "prep failed" in failed:
         # The unmutated tests pass the same preparation in make test, so a
         # failing preparation here is the test's own check seeing the fault
         verdict = "killed by the preparation check"
