@@ -208,7 +208,11 @@ the next cycle the eight lane entries are written to the eight banks, with
 entry (j, i) going to bank (j + i) mod 8. After NB/8 shifts the accumulators
 hold zeros, so no clear is needed, and ``dump_done`` pulses. The whole dump
 stalls in any cycle the reader uses the banks. A job start or an abort runs the
-same shifts with writes off, which flushes partial sums.
+same shifts with writes off, which flushes partial sums. Each requantizer also
+flags a clamp. The OR of the 16 flags is staged with the entries, and a sticky
+flag outside the array (``sat_o``) is set when a stage with a clamp is written
+to the banks, so the flush, which writes nothing, never sets it. A job start or
+an abort clears it.
 
 This is the grouped dump of "VLSI Architecture of a Multi-Constellation GNSS
 Acquisition Engine", Section IV, with one change. The paper rotates each group

@@ -204,6 +204,7 @@ module mrj_formal_corr
       .fft_valid_o   (fft_valid),
       .fft_ready_i   (fft_ready_i),
       .fft_o         (fft_data),
+      .sat_o         (),
       .idle_o        (idle)
   );
 

@@ -175,6 +175,7 @@ module mrj_formal_corr_slot
       .fft_valid_o   (fft_valid),
       .fft_ready_i   (fft_ready_i),
       .fft_o         (fft_data),
+      .sat_o         (),
       .idle_o        (idle)
   );
 

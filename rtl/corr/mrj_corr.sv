@@ -2,6 +2,8 @@
 // that feeds the FFT. A pass claims a slot before its first sample and marks it
 // full after its last dump, and the reader releases it once the FFT has taken
 // every frame. Slots move strictly in order, so four counters describe them.
+// sat_o is set once the requantizer has clamped an entry written to the banks
+// since the job start, and cleared at a job start or abort.
 
 `include "mrj_assert.svh"
 
@@ -26,6 +28,7 @@ module mrj_corr
     output logic                        fft_valid_o,
     input  logic                        fft_ready_i,
     output fft_in_t                     fft_o,
+    output logic                        sat_o,
     output logic                        idle_o
 );
 
@@ -204,7 +207,8 @@ module mrj_corr
       .wr_addr_o  (wr_addr),
       .wr_data_o  (wr_data),
       .done_o     (dump_done),
-      .busy_o     (dump_busy)
+      .busy_o     (dump_busy),
+      .sat_o      (sat_o)
   );
 
   assign dump_done_o = dump_done;

@@ -1,7 +1,9 @@
 // Dump sequencer. After a segment the chain shifts one row a cycle, row 0 is
 // requantized into a register, and the next cycle writes the eight lanes,
 // rotated by the segment index, into the banks. The whole dump stalls on any
-// cycle the reader takes the banks, and a restart shifts with writes off.
+// cycle the reader takes the banks, and a restart shifts with writes off. A
+// sticky flag records a clamp of the requantizer in any entry written since the
+// last restart.
 
 `include "mrj_assert.svh"
 
@@ -28,7 +30,8 @@ module mrj_corr_dump
     output logic [NumBanks-1:0][BankAddrW-1:0] wr_addr_o,
     output logic [NumBanks-1:0][   EntryW-1:0] wr_data_o,
     output logic                               done_o,
-    output logic                               busy_o
+    output logic                               busy_o,
+    output logic                               sat_o
 );
 
   localparam logic [RowIdxW-1:0] LastRow = RowIdxW'(NumRows - 1);
@@ -48,6 +51,9 @@ module mrj_corr_dump
   logic [ RowIdxW-1:0]             stage_row_q;
   logic [NumLanes-1:0][EntryW-1:0] stage_data_q;
   logic [NumLanes-1:0][EntryW-1:0] requant;
+  logic [NumLanes-1:0][       1:0] requant_clamp;
+  logic                            stage_clamp_q;
+  logic sat_d, sat_q;
 
   assign advance  = !stall_i;
   assign last_row = (row_q == LastRow);
@@ -121,14 +127,16 @@ module mrj_corr_dump
         .acc_i  (row0_re_i[lane]),
         .shift_i(coh_shift_q),
         .round_i(round_q),
-        .coh_o  (requant[lane][EntryW-1:CohW])
+        .coh_o  (requant[lane][EntryW-1:CohW]),
+        .clamp_o(requant_clamp[lane][1])
     );
 
     mrj_corr_requant u_requant_im (
         .acc_i  (row0_im_i[lane]),
         .shift_i(coh_shift_q),
         .round_i(round_q),
-        .coh_o  (requant[lane][CohW-1:0])
+        .coh_o  (requant[lane][CohW-1:0]),
+        .clamp_o(requant_clamp[lane][0])
     );
   end
 
@@ -148,11 +156,15 @@ module mrj_corr_dump
       stage_valid_q <= 1'b0;
       stage_last_q  <= 1'b0;
       stage_row_q   <= '0;
+      stage_clamp_q <= 1'b0;
     end else begin
       stage_valid_q <= stage_valid_d;
       if (advance) begin
         stage_last_q <= last_row;
         stage_row_q  <= row_q;
+      end
+      if (advance && dump_q) begin
+        stage_clamp_q <= |requant_clamp;
       end
     end
   end
@@ -193,11 +205,31 @@ module mrj_corr_dump
   assign done_o = done_q;
   assign busy_o = dump_q || flush_q || stage_valid_q;
 
+  // Saturation: only entries that reach the banks count, so the flush after a
+  // restart, which writes nothing, sets no flag. A restart clears it.
+  always_comb begin
+    sat_d = sat_q || (wr_en_o && stage_clamp_q);
+    if (restart_i) begin
+      sat_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q <= 1'b0;
+    end else begin
+      sat_q <= sat_d;
+    end
+  end
+
+  assign sat_o = sat_q;
+
   `MRJ_ASSERT(StartWhenIdle, start_i |-> !dump_q && !flush_q && !stage_valid_q)
   `MRJ_ASSERT(DumpFlushExclusive, !(dump_q && flush_q))
   `MRJ_ASSERT(SlotOffsetFits, dump_q |-> (32'(seg_q) >> 3) + 32'(slot_q) * 4 < 8)
   `MRJ_ASSERT(ShiftHeldInDump, dump_q && !restart_i |-> coh_shift_q == coh_shift_i)
   `MRJ_ASSERT_KNOWN(StallKnown, stall_i)
   `MRJ_ASSERT_KNOWN(WriteKnown, wr_en_o)
+  `MRJ_ASSERT_KNOWN(SatKnown, sat_o)
 
 endmodule

@@ -1,6 +1,7 @@
 // Coherent requantizer for one accumulator component: rounding arithmetic
-// shift by the job's coherent shift, then symmetric clamp to 8 bits. The
-// rounding constant 1 << (shift - 1), or zero for no shift, comes in registered.
+// shift by the job's coherent shift, then symmetric clamp to 8 bits, with a flag
+// for a clamped value. The rounding constant 1 << (shift - 1), or zero for no
+// shift, comes in registered.
 
 `include "mrj_assert.svh"
 
@@ -10,7 +11,8 @@ module mrj_corr_requant
     input  logic signed [AccW-1:0] acc_i,
     input  logic        [     3:0] shift_i,
     input  logic signed [  AccW:0] round_i,
-    output logic signed [CohW-1:0] coh_o
+    output logic signed [CohW-1:0] coh_o,
+    output logic                   clamp_o
 );
 
   localparam int unsigned SumW = AccW + 1;
@@ -21,6 +23,7 @@ module mrj_corr_requant
 
   assign sum = SumW'(acc_i) + round_i;
   assign scaled = sum >>> shift_i;
+  assign clamp_o = (scaled > CohMax) || (scaled < -CohMax);
 
   always_comb begin
     if (scaled > CohMax) begin

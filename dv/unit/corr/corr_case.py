@@ -14,6 +14,12 @@ def requantize(x, shift):
     return max(-127, min(127, v))
 
 
+def clamps(x, shift):
+    """Whether the requantizer clamps the sum."""
+    v = (x + (1 << (shift - 1))) >> shift if shift > 0 else x
+    return v != requantize(x, shift)
+
+
 def redundant_sign_bits(v):
     """Bits below the sign equal to it, in an 8-bit two's complement value."""
     bits = v & 0xFF
@@ -82,6 +88,8 @@ def main():
 
     stim_lines = []
     expect_lines = []
+    sat_lines = []
+    saturated = False
     for _ in range(args.passes):
         samples = make_stream(rng, args.branches, args.segments, args.seg_len, args.gaps, args.anti)
         for gap, i, q, replica in samples:
@@ -97,12 +105,15 @@ def main():
                     sum_i += sign * i
                     sum_q += sign * q
                 entries.append((requantize(sum_i, args.coh_shift), requantize(sum_q, args.coh_shift)))
+                saturated = saturated or clamps(sum_i, args.coh_shift) or clamps(sum_q, args.coh_shift)
             exponent, points = frame_points(entries, args.points)
             for p, (re, im) in enumerate(points):
                 first = int(p == 0)
                 last = int(p == args.points - 1)
                 pass_last = int(k == args.branches - 1)
                 expect_lines.append(f"{re:02x} {im:02x} {k:x} {exponent:x} {first} {last} {pass_last}")
+        # The saturation flag once this pass is written: any clamp so far in the job
+        sat_lines.append(f"{int(saturated)}")
 
     with open(os.path.join(args.out, "case.txt"), "w") as handle:
         handle.write(f"{args.branches} {args.segments} {args.seg_len} {FFT_CODES[args.points]} "
@@ -111,6 +122,8 @@ def main():
         handle.write("\n".join(stim_lines) + "\n")
     with open(os.path.join(args.out, "expect.hex"), "w") as handle:
         handle.write("\n".join(expect_lines) + "\n")
+    with open(os.path.join(args.out, "sat.txt"), "w") as handle:
+        handle.write("\n".join(sat_lines) + "\n")
 
 
 if __name__ == "__main__":

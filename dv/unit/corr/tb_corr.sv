@@ -29,6 +29,7 @@ module tb_corr;
   logic                        fft_valid;
   logic                        fft_ready;
   fft_in_t                     fft;
+  logic                        sat;
   logic                        idle;
 
   mrj_corr dut (
@@ -50,6 +51,7 @@ module tb_corr;
       .fft_valid_o   (fft_valid),
       .fft_ready_i   (fft_ready),
       .fft_o         (fft),
+      .sat_o         (sat),
       .idle_o        (idle)
   );
 
@@ -69,6 +71,7 @@ module tb_corr;
   int unsigned min_both_live;
   int unsigned max_bubbles;
   bit          two_slots;
+  bit          pass_sat     [$];
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s", reason);
@@ -108,6 +111,19 @@ module tb_corr;
     if (stim_file == 0 || expect_file == 0) begin
       fail("cannot open stim.hex or expect.hex");
     end
+    // Saturation flag of the reference after each pass
+    config_file = $fopen({case_dir, "/sat.txt"}, "r");
+    if (config_file == 0) begin
+      fail({"cannot open ", case_dir, "/sat.txt"});
+    end
+    for (int unsigned pass_index = 0; pass_index < passes; pass_index++) begin
+      int unsigned flag;
+      if ($fscanf(config_file, "%d", flag) != 1) begin
+        fail("sat.txt holds fewer flags than passes");
+      end
+      pass_sat.push_back(flag != 0);
+    end
+    $fclose(config_file);
     points = 16 << fft_code;
     two_slots = (segments <= 32);
     if (!$value$plusargs("min_pauses=%d", min_pauses)) begin
@@ -393,6 +409,12 @@ module tb_corr;
              want_pass_last
              ));
       end
+      // Every entry of the pass is written before the reader reads it, so the
+      // flag already shows the clamps of this pass and the passes before
+      if (pass_sat[points_seen/(points*branches)] && sat !== 1'b1) begin
+        fail($sformatf("point %0d: saturation flag %b, the reference has a clamp", points_seen,
+                       sat));
+      end
       points_seen <= points_seen + 1;
     end
   end
@@ -480,6 +502,10 @@ module tb_corr;
     if (fft_valid) begin
       fail("FFT valid after the last expected point");
     end
+    if (sat !== pass_sat[passes-1]) begin
+      fail($sformatf("saturation flag %b at the end, the reference gives %b", sat,
+                     pass_sat[passes-1]));
+    end
     if (dumps_seen != passes * segments) begin
       fail($sformatf("%0d dumps, expected %0d", dumps_seen, passes * segments));
     end
@@ -499,6 +525,7 @@ module tb_corr;
     end
     $display("points %0d, dumps %0d, dump pauses %0d, cycles with both slots held %0d, bubbles %0d",
              points_seen, dumps_seen, dump_pauses, both_live_cycles, bubbles);
+    $display("saturation flag %0d, as the reference", sat);
     $display("TEST PASSED");
     $finish;
   end
