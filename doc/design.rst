@@ -254,7 +254,9 @@ line head and the point form the butterfly, the sum leaves and the difference
 enters the line. Both outputs pass one twiddle multiplier, the sum with a
 weight of 1,024, which gives the ``(u + 1) >>> 1`` rounding. The multiplier has
 three registers (operands, partial products, rounded result) and saturates on
-its way out. The 12-bit weight is split into two 6-bit halves because a whole
+its way out. A stage flags a valid output that it saturated, and the FFT keeps
+the OR of these flags in a sticky register (``sat_o``) from one job start or
+abort to the next. The 12-bit weight is split into two 6-bit halves because a whole
 17 x 12 product was too slow at the slow corner.
 
 The twiddle ROM (``mrj_fft_twiddle``) holds the 32 entries of T64 and is

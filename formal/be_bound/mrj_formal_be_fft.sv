@@ -50,6 +50,7 @@ module mrj_formal_be_fft
       .out_valid_o(out_valid),
       .out_ready_i(out_ready_i),
       .out_o      (out_data),
+      .sat_o      (),
       .idle_o     (idle)
   );
 

@@ -39,6 +39,7 @@ module mrj_formal_fft_idle
       .out_valid_o(out_valid),
       .out_ready_i(out_ready_i),
       .out_o      (out_data),
+      .sat_o      (),
       .idle_o     (idle)
   );
 

@@ -3,7 +3,8 @@
 // point taken from a small input buffer, so gaps in the input simply hold it. When the input stops at
 // a frame boundary, the pipeline pushes empty points on its own until the last
 // frame has left, then restarts its frame count so that the next frame can
-// enter at once.
+// enter at once. sat_o is set once a stage has saturated an output since the
+// job start, and cleared at a job start or abort.
 
 `include "mrj_assert.svh"
 
@@ -21,6 +22,7 @@ module mrj_fft
     output logic      out_valid_o,
     input  logic      out_ready_i,
     output fft_out_t  out_o,
+    output logic      sat_o,
     output logic      idle_o
 );
 
@@ -78,6 +80,8 @@ module mrj_fft
   logic [FftPosW-1:0] stage_tag[NumStages+1];
   logic signed [FftW-1:0] stage_re[NumStages+1];
   logic signed [FftW-1:0] stage_im[NumStages+1];
+  logic [NumStages-1:0] stage_sat;
+  logic sat_d, sat_q;
 
   frame_info_t frame_mem_q[FrameDepth];
   logic [FramePtrW-1:0] frame_wptr_q, frame_rptr_q;
@@ -283,9 +287,28 @@ module mrj_fft
         .out_valid_o(stage_valid[s+1]),
         .out_tag_o  (stage_tag[s+1]),
         .out_re_o   (stage_re[s+1]),
-        .out_im_o   (stage_im[s+1])
+        .out_im_o   (stage_im[s+1]),
+        .sat_o      (stage_sat[s])
     );
   end
+
+  // Saturation of any stage in the job, sticky until the next job start or abort
+  always_comb begin
+    sat_d = sat_q || (|stage_sat);
+    if (clear) begin
+      sat_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q <= 1'b0;
+    end else begin
+      sat_q <= sat_d;
+    end
+  end
+
+  assign sat_o = sat_q;
 
   // Frame information, written with the first point and read with the last output
   assign emit = tick && stage_valid[NumStages];
@@ -388,6 +411,7 @@ module mrj_fft
   `MRJ_ASSERT_KNOWN(in_ready_known_a, in_ready_o)
   `MRJ_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
   `MRJ_ASSERT_KNOWN(idle_known_a, idle_o)
+  `MRJ_ASSERT_KNOWN(sat_known_a, sat_o)
   `MRJ_ASSERT_KNOWN(in_known_a, in_valid_i ? in_i : '0)
   `MRJ_ASSERT_KNOWN(out_known_a, out_valid_o ? out_o : '0)
 

@@ -4,7 +4,7 @@
 // of the previous block, in the second half the line head and the point form
 // the butterfly. Both results share one twiddle multiplier, which takes three
 // registers: operands, partial products, and the rounded result, which is
-// saturated on its way out.
+// saturated on its way out. sat_o flags a valid output that was saturated.
 
 `include "mrj_assert.svh"
 
@@ -26,7 +26,8 @@ module mrj_fft_stage
     output logic                      out_valid_o,
     output logic        [FftPosW-1:0] out_tag_o,
     output logic signed [   FftW-1:0] out_re_o,
-    output logic signed [   FftW-1:0] out_im_o
+    output logic signed [   FftW-1:0] out_im_o,
+    output logic                      sat_o
 );
 
   localparam int unsigned DelayW = $clog2(Delay);
@@ -234,6 +235,9 @@ module mrj_fft_stage
     end
   end
 
+  assign sat_o = result_valid_q && used_i &&
+      (result_re_q > OutMax || result_re_q < OutMin || result_im_q > OutMax || result_im_q < OutMin);
+
   // The first stage only ever sees inputs with empty low bits, which it does not store
   `MRJ_ASSERT(zero_lsbs_a,
               advance && in_valid_i |-> ((in_re_i | in_im_i) & FftW'((1 << ZeroLsbs) - 1)) == '0)
@@ -241,6 +245,7 @@ module mrj_fft_stage
   // Both halves of a butterfly belong to the same block
   `MRJ_ASSERT(pair_complete_a, advance && butterfly |-> line_valid_q[0] == in_valid_i)
   `MRJ_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
+  `MRJ_ASSERT_KNOWN(sat_known_a, sat_o)
   `MRJ_ASSERT_KNOWN(out_known_a, out_valid_o ? {out_tag_o, out_re_o, out_im_o} : '0)
 
 endmodule

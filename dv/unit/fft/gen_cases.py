@@ -85,6 +85,7 @@ class Writer:
         self.commands.append((OP_JOB << 60) | SIZE_CODE[size])
         start = len(self.commands)
         bits = size.bit_length() - 1
+        stats = {"sat": 0}
         for index, kind in enumerate(kinds):
             frame = random_frame(rng, size, kind)
             exp = rng.randint(0, 7)
@@ -93,7 +94,7 @@ class Writer:
             self.branch += 1
             for i, (re, im) in enumerate(frame):
                 self.commands.append(pack_point(re, im, branch, exp, int(i == 0), int(i == size - 1), pass_last))
-            model = fft_model.fft(frame, size)
+            model = fft_model.fft(frame, size, stats)
             spectrum = np.fft.fft(np.array([complex(re, im) * 128 for re, im in frame])) / size
             for pos in range(size):
                 re, im = model[pos]
@@ -108,6 +109,9 @@ class Writer:
                 self.reference.append((to_bits(ref_re, 32) << 32) | to_bits(ref_im, 32))
         if cut is not None:
             del self.commands[start + cut:]
+        # A job that runs to its end expects the saturation flag of the model
+        if end >> 60 == OP_WAIT:
+            end |= int(stats["sat"] > 0)
         self.commands.append(end)
         self.job += 1
 

@@ -30,6 +30,7 @@ module tb_mrj_fft;
   logic out_valid;
   logic out_ready;
   fft_out_t out_point;
+  logic sat;
   logic idle;
 
   logic [63:0] commands[MemDepth];
@@ -69,6 +70,7 @@ module tb_mrj_fft;
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
       .out_o      (out_point),
+      .sat_o      (sat),
       .idle_o     (idle)
   );
 
@@ -197,13 +199,17 @@ module tb_mrj_fft;
     return expected[exp_index] != Sentinel && job_of(expected[exp_index]) == current_job % 128;
   endfunction
 
-  task automatic wait_drain();
+  task automatic wait_drain(input logic want_sat);
     while (job_outputs_pending()) begin
       @(negedge clk_i);
     end
     repeat (2) @(negedge clk_i);
     if (!idle) begin
       fail($sformatf("idle_o low after the last output of job %0d", current_job));
+    end
+    if (sat !== want_sat) begin
+      fail($sformatf("saturation flag %b after job %0d, the model gives %b", sat, current_job,
+                     want_sat));
     end
   endtask
 
@@ -227,6 +233,9 @@ module tb_mrj_fft;
       end
       waited++;
       @(negedge clk_i);
+    end
+    if (sat !== 1'b0) begin
+      fail("saturation flag kept after an abort or job start");
     end
     // Drop what the aborted job still owed
     while (job_outputs_pending()) begin
@@ -315,7 +324,7 @@ module tb_mrj_fft;
         OpJob:   start_job(word[1:0]);
         OpPoint: send_point(word);
         OpWait: begin
-          wait_drain();
+          wait_drain(word[0]);
           current_job++;
         end
         OpAbort: begin

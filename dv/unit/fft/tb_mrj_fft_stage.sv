@@ -23,9 +23,11 @@ module tb_mrj_fft_stage;
   logic out_valid;
   logic [FftPosW-1:0] out_tag;
   logic signed [FftW-1:0] out_re, out_im;
+  logic out_sat;
 
   logic [31:0] inputs[MemDepth];
   logic [31:0] expected[MemDepth];
+  logic expected_sat[MemDepth];
   logic [31:0] count[1];
 
   string cases;
@@ -33,6 +35,7 @@ module tb_mrj_fft_stage;
   int unsigned num_points;
   int unsigned sent;
   int unsigned checked;
+  int unsigned saturated;
   int unsigned cycle;
 
   mrj_fft_stage #(
@@ -51,7 +54,8 @@ module tb_mrj_fft_stage;
       .out_valid_o(out_valid),
       .out_tag_o  (out_tag),
       .out_re_o   (out_re),
-      .out_im_o   (out_im)
+      .out_im_o   (out_im),
+      .sat_o      (out_sat)
   );
 
   task automatic fail(input string reason);
@@ -97,6 +101,13 @@ module tb_mrj_fft_stage;
            FftPosW'(checked)
            ));
     end
+    if (out_sat !== expected_sat[checked]) begin
+      fail($sformatf("output %0d: saturation flag %b, expected %b", checked, out_sat,
+                     expected_sat[checked]));
+    end
+    if (out_sat) begin
+      saturated++;
+    end
     checked++;
   endtask
 
@@ -110,6 +121,7 @@ module tb_mrj_fft_stage;
     $readmemh({cases, "/stage_count.hex"}, count);
     $readmemh({cases, "/stage_in.hex"}, inputs);
     $readmemh({cases, "/stage_exp.hex"}, expected);
+    $readmemh({cases, "/stage_sat.hex"}, expected_sat);
     num_points = count[0];
     if (num_points == 0 || num_points > MemDepth || num_points % (2 * Delay) != 0) begin
       fail($sformatf("stage case has %0d points", num_points));
@@ -118,6 +130,7 @@ module tb_mrj_fft_stage;
     cycle = 0;
     sent = 0;
     checked = 0;
+    saturated = 0;
     tick = 1'b0;
     clear = 1'b0;
     in_valid = 1'b0;
@@ -150,7 +163,8 @@ module tb_mrj_fft_stage;
     if (checked != num_points) begin
       fail($sformatf("%0d of %0d outputs came", checked, num_points));
     end
-    $display("Delay %0d: %0d outputs checked bit-exact", Delay, checked);
+    $display("Delay %0d: %0d outputs checked bit-exact, %0d flagged saturated", Delay, checked,
+             saturated);
     $display("TEST PASSED");
     $finish;
   end
