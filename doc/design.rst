@@ -319,7 +319,11 @@ first pass overwrites the same words, hence the stall.
 At job end ``mrj_noncoh_decide`` runs a serial restoring divider for the noise
 mean (56 cycles, saturating), then forms both threshold products by
 shift-and-add over the 16 threshold bits. The result waits in a register until
-the sequencer takes it.
+the sequencer takes it. Its saturated flag is the OR of the power and sum
+clamps seen here and the sticky flags of the correlator and the FFT. Those are
+set a cycle after their clamp, before the clamped point reaches noncoh, so
+they are complete when the divider ends. An aborted job's result comes from
+the sequencer with neither flag set.
 
 Control
 -------

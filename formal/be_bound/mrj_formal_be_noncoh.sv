@@ -71,6 +71,8 @@ module mrj_formal_be_noncoh
       .res_valid_o(res_valid),
       .res_ready_i(res_ready_i),
       .res_o      (res),
+      .coh_sat_i  (1'b0),
+      .fft_sat_i  (1'b0),
       .idle_o     (idle)
   );
 

@@ -4,6 +4,8 @@
 // and written five cycles after its second cell, so reads and writes alternate.
 // After the last pass of a block the input stalls while the peak list settles and,
 // when the block holds the new first peak, the window around it is read back.
+// The result's saturated flag takes the power and sum clamps counted here and
+// the sticky clamp flags of the coherent requantizer and the FFT.
 
 `include "mrj_assert.svh"
 
@@ -31,6 +33,8 @@ module mrj_noncoh
     output logic       res_valid_o,
     input  logic       res_ready_i,
     output nc_result_t res_o,
+    input  logic       coh_sat_i,
+    input  logic       fft_sat_i,
     output logic       idle_o
 );
 
@@ -600,7 +604,9 @@ module mrj_noncoh
         result_q.peaks     <= peaks;
         result_q.noise     <= noise;
         result_q.detected  <= detected;
-        result_q.saturated <= saturated_q;
+        // Every point has left corr and the FFT, whose flags are set a cycle
+        // after a clamp, long before the divider is done.
+        result_q.saturated <= saturated_q || coh_sat_i || fft_sat_i;
       end
     end
   end
@@ -619,6 +625,7 @@ module mrj_noncoh
   `MRJ_ASSERT_KNOWN(InValidKnown, in_valid_i)
   `MRJ_ASSERT_KNOWN(ResValidKnown, res_valid_o)
   `MRJ_ASSERT_KNOWN(IdleKnown, idle_o)
+  `MRJ_ASSERT_KNOWN(SatKnown, {coh_sat_i, fft_sat_i})
   `MRJ_ASSERT_KNOWN(ResultKnown, res_valid_o ? res_o : '0)
   // The senders drop their streams on abort
   `MRJ_ASSERT(BlkStable, blk_valid_i && !blk_ready_o && !abort_i |=> blk_valid_i && $stable(blk_i))

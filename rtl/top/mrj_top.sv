@@ -77,6 +77,8 @@ module mrj_top
   logic res_valid;
   logic res_ready;
   nc_result_t res;
+  logic coh_sat;
+  logic fft_sat;
 
   // Code memories
   logic mem_req_valid;
@@ -222,6 +224,7 @@ module mrj_top
       .fft_valid_o   (fft_in_valid),
       .fft_ready_i   (fft_in_ready),
       .fft_o         (fft_in),
+      .sat_o         (coh_sat),
       .idle_o        (corr_idle)
   );
 
@@ -237,6 +240,7 @@ module mrj_top
       .out_valid_o(fft_out_valid),
       .out_ready_i(fft_out_ready),
       .out_o      (fft_out),
+      .sat_o      (fft_sat),
       .idle_o     (fft_idle)
   );
 
@@ -255,6 +259,8 @@ module mrj_top
       .res_valid_o(res_valid),
       .res_ready_i(res_ready),
       .res_o      (res),
+      .coh_sat_i  (coh_sat),
+      .fft_sat_i  (fft_sat),
       .idle_o     (noncoh_idle)
   );
 

@@ -19,10 +19,18 @@ def mask(value, bits):
 
 
 class Case:
-    def __init__(self, rng, branches):
+    def __init__(self, rng, branches, seed):
         self.rng = rng
+        # The upstream clamp flags draw from their own generator, so the cells
+        # of every job stay as they were before the flags came in
+        self.flag_rng = random.Random(seed * 104729 + branches)
         self.branches = branches
         self.lines = []
+
+    def upstream_flags(self, total):
+        """Cells taken before corr's and the FFT's clamp flags rise, 0 for never."""
+        rng = self.flag_rng
+        return [rng.randint(1, total) if rng.random() < 0.3 else 0 for _ in range(2)]
 
     def sample(self, style, amplitude):
         rng = self.rng
@@ -99,12 +107,13 @@ class Case:
 
     def emit_job(self, job, passes, abort_after=0):
         rng = self.rng
+        coh_at, fft_at = self.upstream_flags(sum(len(cells) for _, cells, _ in passes))
         self.lines.append(
-            "J %x %x %x %x %x %x %x %x %x %x %x %x" % (
+            "J %x %x %x %x %x %x %x %x %x %x %x %x %x %x" % (
                 FFT_SIZES[job.points], job.step, job.nc_shift, job.excl_phase, job.excl_bin,
                 job.code_len, job.thresh_pn, job.thresh_12, abort_after,
                 rng.choice([100, 90, 60, 30]), rng.choice([100, 50, 10]),
-                rng.choice([100, 50, 5])))
+                rng.choice([100, 50, 5]), coh_at, fft_at))
         for cmd, cells, tail in passes:
             self.lines.append("B %x %x %x %x %x %x %x %x" % (
                 cmd.first_pass, cmd.last_pass, cmd.last_block, cmd.guard_low, cmd.guard_high,
@@ -124,7 +133,10 @@ class Case:
                 fields += [1, peak["value"], peak["point"], mask(peak["bin"], 7), peak["phase"]]
             else:
                 fields += [0, 0, 0, 0, 0]
-        fields += [result["noise"], int(result["detected"]), int(result["saturated"])]
+        # A clamp of the coherent requantizer or the FFT, reported by its flag,
+        # saturates the result as well
+        saturated = result["saturated"] or coh_at != 0 or fft_at != 0
+        fields += [result["noise"], int(result["detected"]), int(saturated)]
         self.lines.append("E " + " ".join("%x" % value for value in fields))
         return result
 
@@ -180,7 +192,7 @@ def main():
     options = parser.parse_args()
 
     rng = random.Random(options.seed * 7919 + options.branches)
-    case = Case(rng, options.branches)
+    case = Case(rng, options.branches, options.seed)
     mode = options.mode
 
     if mode == "hand":

@@ -21,6 +21,8 @@ module tb_noncoh;
   logic       res_valid;
   logic       res_ready;
   nc_result_t res;
+  logic       coh_sat;
+  logic       fft_sat;
   logic       idle;
 
   mrj_noncoh dut (
@@ -38,6 +40,8 @@ module tb_noncoh;
       .res_valid_o(res_valid),
       .res_ready_i(res_ready),
       .res_o      (res),
+      .coh_sat_i  (coh_sat),
+      .fft_sat_i  (fft_sat),
       .idle_o     (idle)
   );
 
@@ -49,6 +53,8 @@ module tb_noncoh;
   fft_out_t   cell_queue     [$];
   nc_result_t expected;
   int         abort_after;
+  int         coh_sat_at;
+  int         fft_sat_at;
   int         in_rate;
   int         blk_rate;
   int         res_rate;
@@ -117,6 +123,22 @@ module tb_noncoh;
       in_data  <= cell_queue.size() > 0 ? cell_queue[0] : '0;
     end
     res_ready <= $urandom_range(99) < res_rate;
+  end
+
+  // Clamp flags of corr and the FFT: sticky, raised once the job has taken the
+  // case's number of cells, and cleared at a job start
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      coh_sat <= 1'b0;
+      fft_sat <= 1'b0;
+    end else if (drive_enable) begin
+      if (coh_sat_at != 0 && cells_taken >= coh_sat_at) begin
+        coh_sat <= 1'b1;
+      end
+      if (fft_sat_at != 0 && cells_taken >= fft_sat_at) begin
+        fft_sat <= 1'b1;
+      end
+    end
   end
 
   function automatic string peak_text(input peak_t peak);
@@ -218,7 +240,7 @@ module tb_noncoh;
     int          job_index;
     int          branches;
     int unsigned fields    [23];
-    int unsigned item      [13];
+    int unsigned item      [14];
 
     job            = '0;
     job_start      = 1'b0;
@@ -268,7 +290,7 @@ module tb_noncoh;
       end
       case (tag)
         "J": begin
-          for (int i = 0; i < 12; i++) begin
+          for (int i = 0; i < 14; i++) begin
             if ($fscanf(fd, " %h", item[i]) != 1) fail("short job record");
           end
           job                = '0;
@@ -284,6 +306,8 @@ module tb_noncoh;
           in_rate            = int'(item[9]);
           blk_rate           = int'(item[10]);
           res_rate           = int'(item[11]);
+          coh_sat_at         = int'(item[12]);
+          fft_sat_at         = int'(item[13]);
           cmd_queue.delete();
           cell_queue.delete();
         end
