@@ -628,7 +628,10 @@ module mrj_noncoh
   `MRJ_ASSERT_KNOWN(SatKnown, {coh_sat_i, fft_sat_i})
   `MRJ_ASSERT_KNOWN(ResultKnown, res_valid_o ? res_o : '0)
   // The senders drop their streams on abort
-  `MRJ_ASSERT(BlkStable, blk_valid_i && !blk_ready_o && !abort_i |=> blk_valid_i && $stable(blk_i))
+  // The sequencer flushes its block FIFO in the cycle it takes an abort, and
+  // abort_i arrives one cycle later, so a held command may drop with abort_i.
+  `MRJ_ASSERT(BlkStable,
+              blk_valid_i && !blk_ready_o && !abort_i |=> abort_i || blk_valid_i && $stable(blk_i))
   `MRJ_ASSERT(InStable, in_valid_i && !in_ready_o && !abort_i |=> in_valid_i && $stable(in_i))
   `MRJ_ASSERT(ResultStable, res_valid_o && !res_ready_i && !abort_i |=> res_valid_o && $stable
                             (res_o))
