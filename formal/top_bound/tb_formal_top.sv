@@ -40,10 +40,12 @@ module tb_formal_top;
                    ##[1:AbortBound] u_harness.result_write)
   else $fatal(1, "TEST FAILED: no result within %0d cycles of the abort", AbortBound);
 
-  // Every unit is idle within 64 cycles of the abort it receives
+  // Every unit is idle within 64 cycles of the abort it receives, unless a job
+  // start, a capture start or another abort comes first (AbortReachesIdle)
   UnitsIdleAfterAbort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   u_harness.u_top.abort |-> ##[1:64] u_harness.u_top.units_idle)
+                   u_harness.u_top.abort |-> ##[1:64] (u_harness.u_top.units_idle ||
+                   u_harness.u_top.new_work))
   else $fatal(1, "TEST FAILED: units not idle 64 cycles after the abort");
 
   OneResult :

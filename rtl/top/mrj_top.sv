@@ -264,7 +264,16 @@ module mrj_top
       .idle_o     (noncoh_idle)
   );
 
-  `MRJ_ASSERT(AbortReachesIdle, abort |=> ##[0:63] units_idle)
+  // Every unit is idle within 64 cycles of an abort, unless something new
+  // begins first: a job start, a capture start or another abort, which may all
+  // follow an abort legally and keep units busy
+`ifdef MRJ_ASSERTIONS_ON
+  logic new_work;
+
+  assign new_work = job_start || cap_start || abort;
+
+  `MRJ_ASSERT(AbortReachesIdle, abort |=> ##[0:63] (units_idle || new_work))
+`endif
   `MRJ_ASSERT_KNOWN(PreadyKnown, pready_o)
   `MRJ_ASSERT_KNOWN(IrqKnown, irq_o)
 
