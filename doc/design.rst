@@ -209,7 +209,7 @@ entry (j, i) going to bank (j + i) mod 8. After NB/8 shifts the accumulators
 hold zeros, so no clear is needed, and ``dump_done`` pulses. The whole dump
 stalls in any cycle the reader uses the banks. A job start or an abort runs the
 same shifts with writes off, which flushes partial sums. Each requantizer also
-flags a clamp. The OR of the 16 flags is staged with the entries, and a sticky
+flags a clamp. One flag a lane is staged with the lane's entry, and a sticky
 flag outside the array (``sat_o``) is set when a stage with a clamp is written
 to the banks, so the flush, which writes nothing, never sets it. A job start or
 an abort clears it.

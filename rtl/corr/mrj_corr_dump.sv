@@ -52,7 +52,7 @@ module mrj_corr_dump
   logic [NumLanes-1:0][EntryW-1:0] stage_data_q;
   logic [NumLanes-1:0][EntryW-1:0] requant;
   logic [NumLanes-1:0][       1:0] requant_clamp;
-  logic                            stage_clamp_q;
+  logic [NumLanes-1:0]             stage_clamp_q;
   logic sat_d, sat_q;
 
   assign advance  = !stall_i;
@@ -156,15 +156,18 @@ module mrj_corr_dump
       stage_valid_q <= 1'b0;
       stage_last_q  <= 1'b0;
       stage_row_q   <= '0;
-      stage_clamp_q <= 1'b0;
+      stage_clamp_q <= '0;
     end else begin
       stage_valid_q <= stage_valid_d;
       if (advance) begin
         stage_last_q <= last_row;
         stage_row_q  <= row_q;
       end
+      // One flag a lane keeps the OR of all lanes out of the requantizer path
       if (advance && dump_q) begin
-        stage_clamp_q <= |requant_clamp;
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          stage_clamp_q[lane] <= |requant_clamp[lane];
+        end
       end
     end
   end
@@ -208,7 +211,7 @@ module mrj_corr_dump
   // Saturation: only entries that reach the banks count, so the flush after a
   // restart, which writes nothing, sets no flag. A restart clears it.
   always_comb begin
-    sat_d = sat_q || (wr_en_o && stage_clamp_q);
+    sat_d = sat_q || (wr_en_o && |stage_clamp_q);
     if (restart_i) begin
       sat_d = 1'b0;
     end
