@@ -208,7 +208,11 @@ the next cycle the eight lane entries are written to the eight banks, with
 entry (j, i) going to bank (j + i) mod 8. After NB/8 shifts the accumulators
 hold zeros, so no clear is needed, and ``dump_done`` pulses. The whole dump
 stalls in any cycle the reader uses the banks. A job start or an abort runs the
-same shifts with writes off, which flushes partial sums.
+same shifts with writes off, which flushes partial sums. Each requantizer also
+flags a clamp. One flag a lane is staged with the lane's entry, and a sticky
+flag outside the array (``sat_o``) is set when a stage with a clamp is written
+to the banks, so the flush, which writes nothing, never sets it. A job start or
+an abort clears it.
 
 This is the grouped dump of "VLSI Architecture of a Multi-Constellation GNSS
 Acquisition Engine", Section IV, with one change. The paper rotates each group
@@ -250,7 +254,9 @@ line head and the point form the butterfly, the sum leaves and the difference
 enters the line. Both outputs pass one twiddle multiplier, the sum with a
 weight of 1,024, which gives the ``(u + 1) >>> 1`` rounding. The multiplier has
 three registers (operands, partial products, rounded result) and saturates on
-its way out. The 12-bit weight is split into two 6-bit halves because a whole
+its way out. A stage flags a valid output that it saturated, and the FFT keeps
+the OR of these flags in a sticky register (``sat_o``) from one job start or
+abort to the next. The 12-bit weight is split into two 6-bit halves because a whole
 17 x 12 product was too slow at the slow corner.
 
 The twiddle ROM (``mrj_fft_twiddle``) holds the 32 entries of T64 and is
@@ -313,7 +319,11 @@ first pass overwrites the same words, hence the stall.
 At job end ``mrj_noncoh_decide`` runs a serial restoring divider for the noise
 mean (56 cycles, saturating), then forms both threshold products by
 shift-and-add over the 16 threshold bits. The result waits in a register until
-the sequencer takes it.
+the sequencer takes it. Its saturated flag is the OR of the power and sum
+clamps seen here and the sticky flags of the correlator and the FFT. Those are
+set a cycle after their clamp, before the clamped point reaches noncoh, so
+they are complete when the divider ends. An aborted job's result comes from
+the sequencer with neither flag set.
 
 Control
 -------

@@ -77,6 +77,8 @@ module mrj_top
   logic res_valid;
   logic res_ready;
   nc_result_t res;
+  logic coh_sat;
+  logic fft_sat;
 
   // Code memories
   logic mem_req_valid;
@@ -222,6 +224,7 @@ module mrj_top
       .fft_valid_o   (fft_in_valid),
       .fft_ready_i   (fft_in_ready),
       .fft_o         (fft_in),
+      .sat_o         (coh_sat),
       .idle_o        (corr_idle)
   );
 
@@ -237,6 +240,7 @@ module mrj_top
       .out_valid_o(fft_out_valid),
       .out_ready_i(fft_out_ready),
       .out_o      (fft_out),
+      .sat_o      (fft_sat),
       .idle_o     (fft_idle)
   );
 
@@ -255,10 +259,21 @@ module mrj_top
       .res_valid_o(res_valid),
       .res_ready_i(res_ready),
       .res_o      (res),
+      .coh_sat_i  (coh_sat),
+      .fft_sat_i  (fft_sat),
       .idle_o     (noncoh_idle)
   );
 
-  `MRJ_ASSERT(AbortReachesIdle, abort |=> ##[0:63] units_idle)
+  // Every unit is idle within 64 cycles of an abort, unless something new
+  // begins first: a job start, a capture start or another abort, which may all
+  // follow an abort legally and keep units busy
+`ifdef MRJ_ASSERTIONS_ON
+  logic new_work;
+
+  assign new_work = job_start || cap_start || abort;
+
+  `MRJ_ASSERT(AbortReachesIdle, abort |=> ##[0:63] (units_idle || new_work))
+`endif
   `MRJ_ASSERT_KNOWN(PreadyKnown, pready_o)
   `MRJ_ASSERT_KNOWN(IrqKnown, irq_o)
 
