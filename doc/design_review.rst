@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had not written it
 and were given only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
-plan added cases S1 to S5. Each row gives the failing case, its severity, the
+plan added cases S1 to S5, and S6 was found later by searching tiled edge
+cases against the design. Each row gives the failing case, its severity, the
 fix now in the specification (or why there is none) and the test or run that
 covers it. A row whose test does not exist yet or does not pass says so, and
 the same item stands in ``doc/known_issues.rst``.
@@ -146,6 +147,16 @@ the same item stands in ``doc/known_issues.rst``.
      - The window sums exactly the kept cells of the peak's block with their
        kept values.
      - ``ctl_grid_aided`` (S = N/2 with a signal between kept bins, noise mean against the model), noncoh unit tests
+   * - S6
+     - Tiled points with fewer segments than FFT points (L < N): the
+       zero-padded frame spreads a signal at one edge of a point into the
+       bins next to the other edge, which hold frequencies beyond the point
+       and are kept unresolved. Bin -N/2 then loses to its alias, so a signal
+       at -1,276 Hz (M = 1,023, L = 16, N = 64) was reported at +693 Hz.
+     - wrong result
+     - A push with S = N and L < N is refused with ``ERR_FIELD``, so tiled
+       points always have L = N. The GPS search tiles with L = N = 16.
+     - ``top_tiled_segments`` (refused for N = 16, 32 and 64, accepted with L = N and with S = N/2), ``ctrl_unit``, model self-tests
 
 The tracking engine's plan was reviewed the same way. Its table is in
 ``doc/trk_design_review.rst``.
