@@ -54,8 +54,10 @@ FORMAL_RUNS := \
 	trk_interval:prove \
 	trk_interval:cover
 
-# Tasks that do not pass yet. They run and are reported, but do not fail the
-# target, and each one is listed in doc/known_issues.rst.
+# Tasks that are not decided yet. They run and are reported, and do not fail
+# the target while they end undecided (a time-out or an unknown result); a
+# counterexample or an error still fails. Each one is listed in
+# doc/known_issues.rst.
 FORMAL_KNOWN := \
 	trk_visit:bound
 
@@ -79,7 +81,11 @@ formal:
 	for run in $(FORMAL_RUNS) $(FORMAL_KNOWN); do \
 	  proof=$${run%%:*}; task=$${run##*:}; dir=$(FORMAL_BUILD)/$${proof}_$${task}; \
 	  read status seconds < $$dir.status || { status=FAIL; seconds=0; }; \
-	  case " $(FORMAL_KNOWN) " in *" $$run "*) [ $$status = PASS ] || { status=KNOWN; known=$$((known + 1)); } ;; esac; \
+	  case " $(FORMAL_KNOWN) " in *" $$run "*) \
+	    if [ $$status != PASS ] && grep -q 'DONE (\(TIMEOUT\|UNKNOWN\)' $$dir.log; then \
+	      status=KNOWN; known=$$((known + 1)); \
+	    fi ;; \
+	  esac; \
 	  case $$status in PASS) passed=$$((passed + 1)) ;; FAIL) failed=$$((failed + 1)) ;; esac; \
 	  printf '%-5s %-28s %5d s  %s\n' $$status $$proof:$$task $$seconds \
 	    "$$(grep -h 'DONE' $$dir.log | tail -n 1 | sed 's/.*DONE/DONE/')"; \
