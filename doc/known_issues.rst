@@ -6,7 +6,8 @@ with its reason. The tests known to fail are the tracking engine's, listed
 in its section below. A failing test stays in the suite, is marked with
 ``known_issue`` in its ``tests.yaml`` and is listed here. A proof that does
 not pass yet runs in ``make formal`` from the list ``FORMAL_KNOWN`` and is
-listed here as well.
+listed here as well. It is reported as known only while it ends undecided (a
+time-out or an unknown result), and a counterexample fails the target.
 
 Next to ``known_issue``, the field ``known_failure`` states how the test
 fails. Its ``match`` list holds regular expressions that must each match a
