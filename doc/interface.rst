@@ -732,6 +732,10 @@ Where two requests meet, the outcome is:
      - Both happen; the start takes the old head
    * - Capture while a job runs or a capture runs
      - Refused, ``ERR_BUSY``
+   * - Capture in the transfer right after an abort that stopped a capture
+       (completing two cycles after it)
+     - Refused, ``ERR_BUSY``; from three cycles after the abort it is
+       accepted
    * - ``MEMCODE`` access while a queued or running job uses the memory code
      - Refused, ``ERR_MEMCODE_USED``, memory unchanged
    * - ``RESIDUE`` read while the table is being built or a Weil job runs
