@@ -18,6 +18,7 @@ module tb_trk_codegen_streams;
   always #5 clk = ~clk;
 
   logic [NumChannels-1:0][RunTagW-1:0] tags;
+  trk_chan_state_e [NumChannels-1:0] states;
   logic chan_start_valid;
   logic chan_start_ready;
   trk_chan_start_t chan_start;
@@ -47,6 +48,7 @@ module tb_trk_codegen_streams;
       .clk_i              (clk),
       .rst_ni             (rst_ni),
       .tags_i             (tags),
+      .state_i            (states),
       .chan_start_valid_i (chan_start_valid),
       .chan_start_ready_o (chan_start_ready),
       .chan_start_i       (chan_start),
@@ -326,7 +328,8 @@ module tb_trk_codegen_streams;
       limit = cfgs[number].code_src == TRK_CODE_LFSR ? int'(cfgs[number].code_len) + SeekLimit
                                                      : SeekLimit;
       @(negedge clk);
-      tags[number] = 2'd1;
+      tags[number]   = 2'd1;
+      states[number] = CH_ARMED;
       while (!(seek_done_valid && seek_done.channel == ChannelW'(number))) begin
         @(negedge clk);
         cycles++;
@@ -437,6 +440,7 @@ module tb_trk_codegen_streams;
       seed = 1;
     end
     tags = '0;
+    states = {NumChannels{CH_STOPPED}};
     chan_start_valid = 1'b0;
     chan_start = '0;
     visit_valid = 1'b0;

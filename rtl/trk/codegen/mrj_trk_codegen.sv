@@ -3,6 +3,7 @@
 // Every channel keeps its code settings and its code state between visits in
 // one code state RAM. A start writes the settings and queues the channel's
 // seek, and the seeks run one at a time and write the state of the first visit.
+// A seek whose channel seq shows stopped again is dropped at once.
 // For a visit we read the state at seq's fetch, prime either the LFSR window
 // advance or the two chip streams of a Weil or memory code with it, and write
 // the advanced state back at seq's write-back strobe.
@@ -15,6 +16,7 @@ module mrj_trk_codegen
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
     input  logic              [  NumChannels-1:0][RunTagW-1:0] tags_i,
+    input  trk_chan_state_e   [  NumChannels-1:0]              state_i,
     input  logic                                               chan_start_valid_i,
     output logic                                               chan_start_ready_o,
     input  trk_chan_start_t                                    chan_start_i,
@@ -129,13 +131,14 @@ module mrj_trk_codegen
   // Who uses the RAM this cycle. The two visit strobes come first and never
   // wait, then the seek's write, the start and the seek's read.
   logic visit_access;
+  logic seek_stopped;
   logic writeback_keep;
   logic seek_write;
   logic start_take;
   logic seek_read;
 
   assign visit_access       = access_i.fetch || access_i.write;
-  assign seek_write         = seek_state_q == SEEK_WRITE && !visit_access;
+  assign seek_write         = seek_state_q == SEEK_WRITE && !visit_access && !seek_stopped;
   assign chan_start_ready_o = run_q && !visit_access && seek_state_q != SEEK_WRITE;
   assign start_take         = chan_start_valid_i && chan_start_ready_o;
   assign seek_read          = seek_state_q == SEEK_READ && !visit_access && !start_take;
@@ -260,9 +263,17 @@ module mrj_trk_codegen
   logic done_valid_q;
 
   assign queue_pop = seek_state_q == SEEK_IDLE && !queue_empty && !start_take;
-  assign seek_req_valid = seek_state_q == SEEK_REQUEST && !ram_rdata.stream;
+  assign seek_req_valid = seek_state_q == SEEK_REQUEST && !ram_rdata.stream && !seek_stopped;
   assign seek_current = seek_tag_q == start_tag_q[seek_channel_q];
   assign seek_seen = seek_tag_q == tags_i[seek_channel_q];
+
+  // Seq has seen the seek's run start and shows the channel stopped again,
+  // after a stop, a late start or an overrun. We drop the seek in that cycle,
+  // whether it has just left the queue or is under way, because ctrl frees the
+  // channel's slot and table in the same cycle. The tag comes with the RAM
+  // read, so the check begins in the request state.
+  assign seek_stopped = seek_state_q inside {SEEK_REQUEST, SEEK_RUN, SEEK_WRITE, SEEK_REPORT}
+      && seek_seen && state_i[seek_channel_q] == CH_STOPPED;
 
   assign seek_req = '{
           channel: seek_channel_q,
@@ -286,9 +297,11 @@ module mrj_trk_codegen
           seek_state_d = SEEK_REQUEST;
         end
       end
-      SEEK_REQUEST: seek_state_d = SEEK_RUN;
+      SEEK_REQUEST: seek_state_d = seek_stopped ? SEEK_IDLE : SEEK_RUN;
       SEEK_RUN: begin
-        if (seek_result_valid) begin
+        if (seek_stopped) begin
+          seek_state_d = SEEK_IDLE;
+        end else if (seek_result_valid) begin
           if (seek_current) begin
             seek_state_d = SEEK_WRITE;
           end else begin
@@ -298,13 +311,15 @@ module mrj_trk_codegen
         end
       end
       SEEK_WRITE: begin
-        if (seek_write) begin
+        if (seek_stopped) begin
+          seek_state_d = SEEK_IDLE;
+        end else if (seek_write) begin
           seek_result_ready = 1'b1;
           seek_state_d      = SEEK_REPORT;
         end
       end
       SEEK_REPORT: begin
-        if (!seek_current || seek_seen) begin
+        if (!seek_current || seek_seen || seek_stopped) begin
           seek_state_d = SEEK_IDLE;
         end
       end
@@ -318,7 +333,7 @@ module mrj_trk_codegen
       done_valid_q <= 1'b0;
     end else begin
       seek_state_q <= seek_state_d;
-      done_valid_q <= seek_state_q == SEEK_REPORT && seek_current && seek_seen;
+      done_valid_q <= seek_state_q == SEEK_REPORT && seek_current && seek_seen && !seek_stopped;
     end
   end
 
@@ -342,7 +357,7 @@ module mrj_trk_codegen
   logic direct_req_ready;
   logic direct_result_valid;
 
-  assign direct_req_valid  = seek_state_q == SEEK_REQUEST && ram_rdata.stream;
+  assign direct_req_valid  = seek_state_q == SEEK_REQUEST && ram_rdata.stream && !seek_stopped;
   assign seek_result_valid = seek_stream_q ? direct_result_valid : lfsr_result_valid;
 
   mrj_trk_codegen_seek u_seek (
@@ -351,7 +366,7 @@ module mrj_trk_codegen
       .req_valid_i   (seek_req_valid),
       .req_ready_o   (seek_req_ready),
       .req_i         (seek_req),
-      .abort_i       (1'b0),
+      .abort_i       (seek_stopped),
       .result_valid_o(lfsr_result_valid),
       .result_ready_i(seek_result_ready && !seek_stream_q),
       .result_o      (seek_result)
@@ -365,6 +380,7 @@ module mrj_trk_codegen
       .code_i        (ram_stream_code),
       .start_chip_i  (ram_rdata.start_chip),
       .prime_i       (seek_prime_q),
+      .abort_i       (seek_stopped),
       .result_valid_o(direct_result_valid),
       .result_ready_i(seek_result_ready && seek_stream_q),
       .result_o      (direct_result),
@@ -724,11 +740,16 @@ module mrj_trk_codegen
   `MRJ_ASSERT(DirectTaken, direct_req_valid |-> direct_req_ready)
   `MRJ_ASSERT(ResultInRun, seek_result_valid |-> seek_state_q inside {SEEK_RUN, SEEK_WRITE})
   `MRJ_ASSERT(
+      SeekReadOfActive,
+      direct_req != '0 |-> seek_current && (!seek_seen || state_i[seek_channel_q] != CH_STOPPED))
+  `MRJ_ASSERT(
       ResultOfSeek,
       lfsr_result_valid |-> seek_result.channel == seek_channel_q && seek_result.tag == seek_tag_q)
   `MRJ_COVER(RestartWhileQueued, start_take && queued_q[chan_start_i.channel])
   `MRJ_COVER(SeekDropped, seek_state_q == SEEK_RUN && seek_result_valid && !seek_current)
   `MRJ_COVER(ReportWaits, seek_state_q == SEEK_REPORT && seek_current && !seek_seen)
+  `MRJ_COVER(SeekStopped, seek_stopped && seek_state_q == SEEK_RUN)
+  `MRJ_COVER(QueuedSeekStopped, seek_stopped && seek_state_q == SEEK_REQUEST)
   `MRJ_COVER(WriteBackDropped, access_i.write && !writeback_keep)
   `MRJ_COVER(StartHeld, chan_start_valid_i && !chan_start_ready_o)
   `MRJ_COVER(FetchBeforeStart, fetch_q && primed_q)
@@ -737,5 +758,34 @@ module mrj_trk_codegen
   `MRJ_ASSERT(StreamStep, running_q && step_valid_i |-> step_i <= ChipStepW'(StreamStepsMax))
   `MRJ_COVER(StreamVisit, start_i && stream_load)
   `MRJ_COVER(SeekWaitsForVisit, |(direct_req & ~direct_gnt))
+
+`ifdef MRJ_ASSERTIONS_ON
+  // Channel of the visit state on its way from the fetch to the streams
+  logic [ChannelW-1:0] fetch_channel_q;
+  logic [ChannelW-1:0] fetched_channel_q;
+  logic [ChannelW-1:0] primed_channel_q;
+  logic [ChannelW-1:0] active_channel_q;
+
+  always_ff @(posedge clk_i) begin
+    if (access_i.fetch) begin
+      fetch_channel_q <= access_i.fetch_channel;
+    end
+    if (fetch_q) begin
+      fetched_channel_q <= fetch_channel_q;
+    end
+    if (load) begin
+      primed_channel_q <= fetched_channel_q;
+    end
+    if (start_i) begin
+      active_channel_q <= load ? fetched_channel_q : primed_channel_q;
+    end
+  end
+
+  // An overrun stops every channel while the visits already commanded still
+  // run, so builds that reach it leave the check out
+`ifndef MRJ_TRK_FAST_STROBES
+  `MRJ_ASSERT(VisitReadOfActive, active_req != '0 |-> state_i[active_channel_q] != CH_STOPPED)
+`endif
+`endif
 
 endmodule

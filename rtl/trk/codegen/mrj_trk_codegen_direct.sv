@@ -17,6 +17,7 @@ module mrj_trk_codegen_direct
     input  trk_stream_code_t                                      code_i,
     input  logic              [       ChipW-1:0]                  start_chip_i,
     input  logic              [       ChipW-1:0]                  prime_i,
+    input  logic                                                  abort_i,
     output logic                                                  result_valid_o,
     input  logic                                                  result_ready_i,
     output trk_stream_state_t [             1:0]                  result_o,
@@ -47,7 +48,7 @@ module mrj_trk_codegen_direct
   logic [ChipW-1:0] start_q;
   logic take;
 
-  assign req_ready_o = state_q == DIRECT_IDLE;
+  assign req_ready_o = state_q == DIRECT_IDLE && !abort_i;
   assign take        = req_valid_i && req_ready_o;
 
   always_ff @(posedge clk_i) begin
@@ -124,8 +125,9 @@ module mrj_trk_codegen_direct
   trk_stream_state_t [1:0] stream_state;
   logic [1:0][StreamChips-1:0] unused_chips;
 
+  // An abort holds back the streams' reads in its own cycle
   assign load = state_q == DIRECT_LOAD;
-  assign fill = state_q == DIRECT_FILL;
+  assign fill = state_q == DIRECT_FILL && !abort_i;
 
   always_comb begin
     load_state = '0;
@@ -190,6 +192,9 @@ module mrj_trk_codegen_direct
       end
       default: state_d = DIRECT_IDLE;
     endcase
+    if (abort_i) begin
+      state_d = DIRECT_IDLE;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,12 +209,14 @@ module mrj_trk_codegen_direct
   assign result_o       = stream_state;
 
   // Assertions
-  `MRJ_ASSERT_KNOWN(ValidKnown, {req_valid_i, result_valid_o})
+  `MRJ_ASSERT_KNOWN(ValidKnown, {req_valid_i, abort_i, result_valid_o})
   `MRJ_ASSERT(StartInCode, take |-> start_chip_i < code_i.code_len)
   `MRJ_ASSERT(PrimeKnown, state_q != DIRECT_IDLE && code_q.weil |-> prime_i >= ChipW'(3))
   `MRJ_ASSERT(RemainderBelowPrime,
               state_q == DIRECT_SECOND && code_q.weil |-> value_q < WideW'(prime_i))
-  `MRJ_ASSERT_STABLE(ResultStable, result_valid_o, result_ready_i, result_o)
+  `MRJ_ASSERT_STABLE(ResultStable, result_valid_o, result_ready_i || abort_i, result_o)
+  `MRJ_ASSERT(NoReadInAbort, abort_i |-> req_o == '0)
   `MRJ_COVER(BaseWraps, state_q == DIRECT_BASE && start_q < ChipW'(SeekHistory))
+  `MRJ_COVER(AbortInFill, abort_i && state_q == DIRECT_FILL)
 
 endmodule

@@ -194,6 +194,7 @@ module mrj_trk_top
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .tags_i              (tags),
+      .state_i             (chan_state),
       .chan_start_valid_i  (codegen_start_valid),
       .chan_start_ready_o  (codegen_start_ready),
       .chan_start_i        (chan_start),
