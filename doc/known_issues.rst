@@ -293,10 +293,6 @@ Open weaknesses
        because a channel's entry is 574 bits. Ctrl keeps the configuration as
        19 unpacked words a channel (40 Kbit), and sync uses thirteen 64 x 64
        macros (0.66 mm2).
-   * - A stopped armed channel's seek is not dropped
-     - The code generator has no stop input, so the seek still runs for up
-       to C + 64 cycles, keeps ``STATUS`` bit 13 set and delays the seeks
-       queued behind it. The sequencer ignores its result.
    * - A restart of a channel whose seek is still queued keeps its place
      - The seek order holds each channel once, so the restarted channel is
        not moved to the back.

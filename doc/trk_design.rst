@@ -116,6 +116,12 @@ runs at a time. For an LFSR code (``mrj_trk_codegen_seek``) it steps both regist
 clock and stops with the window two chips before the start chip, writes that
 state into the RAM and only then reports the seek done to seq.
 
+Ctrl frees a stopped channel's table or memory-code slot as soon as seq shows
+the channel stopped, and codegen drops the channel's seek in that same cycle.
+It does so when seq shows the seek's own tag with the channel stopped, and a
+seek still in the queue is dropped the same way when it leaves the queue,
+before its first read.
+
 For a visit the fetched state primes ``mrj_trk_codegen_advance``, which takes
 over when the visit's first clock enters the lanes. The window holds 7 chips,
 one or two of them history, and each clock shifts it by the 0 to 3 chips that
