@@ -209,6 +209,7 @@ module tb_trk_top;
   logic [ApbAddrW-1:0] op_address[$];
   logic [ApbDataW-1:0] op_data[$];
   logic [3:0] op_strobe[$];
+  int op_idle[$];
   string resp_lines[$];
   string record_lines[$];
   string interval_lines[$];
@@ -300,18 +301,20 @@ module tb_trk_top;
         reset_time.push_back(number(tokens[1]));
       end else if (tokens[0] == "RATE" && tokens.size() == 2) begin
         case_rate = int'(number(tokens[1]));
-      end else if (tokens[0] == "W" && tokens.size() == 5) begin
+      end else if (tokens[0] == "W" && (tokens.size() == 5 || tokens.size() == 6)) begin
         op_time.push_back(number(tokens[1]));
         op_write.push_back(1'b1);
         op_address.push_back(ApbAddrW'(number(tokens[2])));
         op_data.push_back(ApbDataW'(number(tokens[3])));
         op_strobe.push_back(4'(number(tokens[4])));
-      end else if (tokens[0] == "R" && tokens.size() == 3) begin
+        op_idle.push_back((tokens.size() == 6) ? int'(number(tokens[5])) : -1);
+      end else if (tokens[0] == "R" && (tokens.size() == 3 || tokens.size() == 4)) begin
         op_time.push_back(number(tokens[1]));
         op_write.push_back(1'b0);
         op_address.push_back(ApbAddrW'(number(tokens[2])));
         op_data.push_back('0);
         op_strobe.push_back(4'h0);
+        op_idle.push_back((tokens.size() == 4) ? int'(number(tokens[3])) : -1);
       end else begin
         fatal_error($sformatf("unparsed stimulus line: %s", text));
       end
@@ -425,19 +428,29 @@ module tb_trk_top;
   else mismatch(KIND_PROTOCOL, "pslverr_o unknown at a completion");
 
   // APB driver. With access_now set, or now given, the setup phase starts at the current falling
-  // edge. The replay (owner 1) and the racing accesses (owner 2) share the bus.
+  // edge. With idle given, it starts that many cycles after the access before it completed, so
+  // 0 is back to back. The replay (owner 1) and the racing accesses (owner 2) share the bus.
   bit access_now = 1'b0;
   int unsigned bus_owner = 0;
   int unsigned last_waited = 0;
+  longint unsigned access_end = 0;
 
   task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] address,
                             input logic [ApbDataW-1:0] data, input logic [3:0] strobe,
                             output logic [ApbDataW-1:0] read_data, output logic error,
-                            input bit now = 1'b0, input int unsigned owner = 1);
+                            input bit now = 1'b0, input int unsigned owner = 1, input int idle = -1);
     int unsigned waited;
 
     if (access_now && !now) begin
       access_now = 1'b0;
+    end else if (!now && idle > 0) begin
+      repeat (idle) begin
+        @(negedge clk_i);
+      end
+    end else if (!now && idle == 0) begin
+      // Back to back, the setup waits one time unit after the edge, because Verilator can lose it
+      // to the idle values that the access before wrote at the same edge
+      #1;
     end else if (!now) begin
       repeat ($urandom_range(2, 0)) begin
         @(negedge clk_i);
@@ -448,6 +461,12 @@ module tb_trk_top;
       @(negedge clk_i);
     end
     bus_owner = owner;
+
+    // A strobe, a reset or a racing access in between would move the setup phase
+    if (idle >= 0 && cycle != access_end + longint'(idle)) begin
+      fatal_error($sformatf("access to 0x%04h cannot start %0d idle cycles after the access before it",
+                            address, idle));
+    end
 
     // Setup phase
     psel_i <= 1'b1;
@@ -477,6 +496,7 @@ module tb_trk_top;
     last_waited = waited;
 
     @(negedge clk_i);
+    access_end = cycle;
     psel_i <= 1'b0;
     penable_i <= 1'b0;
     pwrite_i <= 1'($urandom);
@@ -532,7 +552,8 @@ module tb_trk_top;
     tokens_t tokens;
     int unsigned expected_code;
 
-    apb_access(op_write[index], op_address[index], op_data[index], op_strobe[index], read_data, error);
+    apb_access(op_write[index], op_address[index], op_data[index], op_strobe[index], read_data, error, 1'b0, 1,
+               op_idle[index]);
     tokens = split(resp_lines[index]);
     expected_code = int'(number(tokens[4]));
     checked[KIND_RESP]++;
