@@ -409,6 +409,43 @@ def test_stop_ends_records():
     assert max(r.cut_sample for r in result.records) <= run.end
 
 
+def test_stop_frees_slots_and_tables():
+    memory = program.ca_config(1, FS, 0.0, 10.0, 66 * 20 + 5, source=2, mem_slot=15)
+    lfsr = program.ca_config(2, FS, 0.0, 10.0, 66 * 20 + 5, sec_len=20, sec_slot=7)
+    weil = program.ca_config(3, FS, 0.0, 10.0, 66 * 20 + 5, source=1, truncate=1, weil_index=5, weil_pos=7)
+    configs = {1: memory, 2: lfsr, 3: weil}
+    ops = program.ca_setup(2) + [Op(1, "W", REG["TABLE_BUILD"], 1031), Op(1, "W", 0xA700, 0x5)]
+    ops += [Op(1, "W", 0x9E00 + 4 * word, word) for word in range(32)]
+
+    def access(time, channel, data):
+        address = {1: 0x9E08, 2: 0xA700, 3: REG["TABLE_BUILD"]}[channel]
+        return Op(time, "W", address, data)
+
+    # Held from the start, free right after the stop of the armed channel
+    for channel, cfg in configs.items():
+        ops += program.config_ops(99, channel, cfg)
+        ops += [program.start_op(100, channel), access(100, channel, 1033), program.stop_op(100, channel),
+                access(100, channel, 1033), Op(100, "R", REG["CH_ACTIVE0"])]
+    ops += [Op(100, "R", 0x9E08), Op(100, "R", 0xA700)]
+
+    # A running channel holds them until the boundary that stops it
+    for channel, cfg in configs.items():
+        ops += program.config_ops(200, channel, cfg) + [program.start_op(200, channel)]
+    for channel in configs:
+        ops += [program.stop_op(66 * 25 + 10, channel), access(66 * 25 + 10, channel, 1031),
+                access(66 * 26, channel, 1031)]
+    ops += [Op(66 * 26, "R", 0x9E08), Op(66 * 26, "R", REG["CH_ACTIVE0"])]
+
+    result = Engine(channels=4).run(np.zeros(66 * 30, dtype=np.uint8), ops)
+    late = [(op, code, value) for op, code, value in result.responses if op.time >= 100]
+    writes = [code for op, code, _ in late if op.kind == "W" and op.addr in (0x9E08, 0xA700, REG["TABLE_BUILD"])]
+    used = engine.ERR_SLOT_USED
+    assert writes == [used, 0] * 3 + [used] * 3 + [0] * 3, writes
+    reads = [value for op, _, value in late if op.kind == "R"]
+    assert reads == [0, 0, 0, 1033, 1033, 1031, 0]
+    assert [run.channel for run in result.runs] == [1, 2, 3]
+    assert result.channel_events(1)[-1] == (1, "STOPPED", 66 * 26 - 1)
+
 def test_seek_ambiguity_is_refused():
     cfg = program.ca_config(1, FS, 0.0, 10.0, 66 * 3 + 60)
     ops = program.ca_setup(2) + program.config_ops(66 * 3 + 50, 0, cfg) + [program.start_op(66 * 3 + 50, 0)]

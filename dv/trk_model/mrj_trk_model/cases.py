@@ -17,10 +17,11 @@ def _write(path, lines, generator):
 def stimulus_lines(engine, rate, ops):
     lines = [f"BUILD {engine.channels} {engine.lanes}", f"RATE {rate}"]
     for op in sorted(ops, key=lambda o: o.time):
+        idle = "" if op.idle is None else f" {op.idle}"
         if op.kind == "W":
-            lines.append(f"W {op.time} 0x{op.addr:04X} 0x{op.data & 0xFFFF_FFFF:08X} 0x{op.strobe:X}")
+            lines.append(f"W {op.time} 0x{op.addr:04X} 0x{op.data & 0xFFFF_FFFF:08X} 0x{op.strobe:X}{idle}")
         else:
-            lines.append(f"R {op.time} 0x{op.addr:04X}")
+            lines.append(f"R {op.time} 0x{op.addr:04X}{idle}")
     return lines
 
 

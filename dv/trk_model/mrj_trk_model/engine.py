@@ -60,12 +60,17 @@ class ModelAmbiguity(Exception):
 
 @dataclass
 class Op:
-    """Register access that completes after strobe time - 1 and before strobe time."""
+    """Register access that completes after strobe time - 1 and before strobe time.
+
+    idle, when given, asks the testbench for exactly that many idle cycles after the access before
+    it. The model's outcomes do not depend on it.
+    """
     time: int
     kind: str
     addr: int
     data: int = 0
     strobe: int = 0xF
+    idle: int = None
 
 
 def samples_per_block(rate):
