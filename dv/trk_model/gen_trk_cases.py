@@ -631,6 +631,119 @@ def write_top_control(folder):
     return result
 
 
+
+def write_top_stop_release(folder):
+    """A memory-code slot, a secondary slot and a residue table freed by the stop of the channel that
+    names them, and held by its start. Each access comes 0 to 3 idle cycles after the command."""
+    fs = program.RATE_HZ[2]
+    size = engine.samples_per_block(2)
+    rng = np.random.default_rng(200)
+    reads = Reads()
+    memory, secondary, weil = 1, 2, 3
+    mem_word = code_address(engine.MEMCODE_BASE, 512, 15, 2)
+    sec_word = code_address(engine.SECCODE_BASE, 256, 7, 0)
+    primes = [1031, 1033]
+
+    def value():
+        return int(rng.integers(0, 2 ** 32))
+
+    def channel_config(channel, start):
+        cfg = program.ca_config(channel + 1, fs, 0.0, 10.0, start)
+        if channel == memory:
+            cfg.source, cfg.mem_slot = 2, 15
+        elif channel == secondary:
+            cfg.sec_len, cfg.sec_slot = 20, 7
+        else:
+            cfg.source, cfg.table, cfg.truncate, cfg.weil_index, cfg.weil_pos = 1, 0, 1, 5, 7
+        return cfg
+
+    # Slot contents and the table, with the refusals and values that the specification gives
+    ops = program.ca_setup(2)
+    ops.append(Op(5, "W", REG["TABLE_BUILD"], primes[0]))
+    slot = [value() for _ in range(32)]
+    ops += [Op(5, "W", code_address(engine.MEMCODE_BASE, 512, 15, word), data) for word, data in enumerate(slot)]
+    words = {mem_word: slot[2], sec_word: value()}
+    ops.append(Op(5, "W", sec_word, words[sec_word]))
+    table = dict(prime=primes[0], builds=0)
+    tags = {memory: 0, secondary: 0, weil: 0}
+    expected = []
+
+    def status(time, channel, state):
+        ops.append(reads.add(time, status_address(channel, CH_STATUS), state | tags[channel] << 2, STATE_MASK))
+
+    def start(time, channel, start_sample):
+        ops.extend(program.config_ops(time - 2, channel, channel_config(channel, start_sample)))
+        ops.append(program.start_op(time, channel))
+        tags[channel] = (tags[channel] + 1) % 4
+
+    def touch(time, channel, idle, used):
+        """The access to the channel's slot or table, then what it leaves readable."""
+        code = engine.ERR_SLOT_USED if used else engine.ERR_NONE
+        if channel == weil:
+            prime = primes[(table["builds"] + 1) % 2]
+            ops.append(Op(time, "W", REG["TABLE_BUILD"], prime, idle=idle))
+            if not used:
+                table["prime"] = prime
+                table["builds"] += 1
+            expected.append((ops[-1], code))
+            return
+        address = mem_word if channel == memory else sec_word
+        data = value()
+        ops.append(Op(time, "W", address, data, idle=idle))
+        expected.append((ops[-1], code))
+        if not used:
+            words[address] = data
+        ops.append(reads.add(time, address, words[address]))
+
+    def table_read(time):
+        ops.append(reads.add(time, REG["TABLE0"], table["prime"] | 1 << 31))
+
+    # Armed channels: refused right after the start, free right after the stop, which comes either
+    # 40 samples later or in the same strobe gap while the seek may still run
+    for round_index in range(8):
+        idle = round_index % 4
+        same_gap = round_index >= 4
+        for kind, channel in enumerate((memory, secondary, weil)):
+            time = 100 + 200 * round_index + 10 * kind
+            start(time, channel, time + 1000)
+            touch(time, channel, idle, used=True)
+            stop = time if same_gap else time + 40
+            if not same_gap:
+                status(stop, channel, engine.ARMED)
+            ops.append(program.stop_op(stop, channel))
+            touch(stop, channel, idle, used=False)
+            status(stop, channel, engine.STOPPED)
+            ops.append(Op(stop, "R", REG["CH_ACTIVE0"]))
+            if channel == weil:
+                table_read(stop + 60)
+
+    # Running channels: held while stopping, free after the boundary
+    for idle in range(4):
+        first = 1800 + 800 * idle
+        for kind, channel in enumerate((memory, secondary, weil)):
+            begin = first + kind
+            start_sample = begin + 3 * size + 17
+            start(begin, channel, start_sample)
+            stop = start_sample + 4 * size + 20 + kind
+            boundary = (stop // size + 1) * size - 1
+            status(stop, channel, engine.RUNNING)
+            ops.append(program.stop_op(stop, channel))
+            touch(stop, channel, idle, used=True)
+            status(stop, channel, engine.STOPPING)
+            touch(boundary + 1, channel, None, used=False)
+            status(boundary + 1, channel, engine.STOPPED)
+            if channel == weil:
+                table_read(boundary + 60)
+
+    samples = signal.make_samples(5200, fs, [], seed=201)
+    result, refused = cases.write_case(folder, samples, ops, rate=2, generator=GENERATOR, **PNR)
+    codes = {id(op): code for op, code, _ in result.responses}
+    assert [codes[id(op)] for op, _ in expected] == [code for _, code in expected], refused
+    assert {code for _, code in refused} == {engine.ERR_SLOT_USED}, refused
+    assert len(result.runs) == 12 and not result.records, (len(result.runs), len(result.records))
+    write_lines(folder, "expected.txt", expected_lines(result, reads.tokens))
+    return result
+
 def write_top_restart(folder):
     """64 channels whose epochs end in one block. Eleven channels are stopped right after such a block
     and restarted on other satellites at once, while their last record, interval or update is still
@@ -1200,6 +1313,7 @@ WRITERS = {
     "trk_top_code_rams": write_top_code_rams,
     "trk_top_readback": write_top_readback,
     "trk_top_control": write_top_control,
+    "trk_top_stop_release": write_top_stop_release,
     "trk_top_restart": write_top_restart,
     "trk_top_tic": write_top_tic,
     "trk_top_reset": write_top_reset,

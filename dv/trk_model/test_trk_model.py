@@ -773,7 +773,8 @@ def test_case_folder_regenerates(tmp_path):
 
 @pytest.mark.parametrize("name", ["trk_top_several", "trk_top_full", "trk_top_few_1", "trk_top_few_2",
                                   "trk_top_few_3", "trk_top_formal",
-                                  "trk_top_code_rams", "trk_top_readback", "trk_top_control", "trk_top_tic",
+                                  "trk_top_code_rams", "trk_top_readback", "trk_top_control", "trk_top_stop_release",
+                                  "trk_top_tic",
                                   "trk_top_reset", "trk_top_race", "trk_top_fifo", "trk_top_overrun",
                                   "trk_top_overload", "trk_top_traffic_1", "trk_top_traffic_2"])
 def test_top_case_folders_regenerate(tmp_path, name):
