@@ -717,6 +717,16 @@ def write_top_stop_release(folder):
             if channel == weil:
                 table_read(stop + 60)
 
+    # A stop while the channel's seek still waits behind a long LFSR seek
+    queued = 1700
+    ops.extend(program.config_ops(queued - 2, 0, program.ca_config(1, fs, 0.0, 1000.0, queued + 1000)))
+    ops.append(program.start_op(queued, 0))
+    start(queued, memory, queued + 1000)
+    ops.append(program.stop_op(queued, memory))
+    touch(queued, memory, 0, used=False)
+    status(queued, memory, engine.STOPPED)
+    ops.append(program.stop_op(queued + 40, 0))
+
     # Running channels: held while stopping, free after the boundary
     for idle in range(4):
         first = 1800 + 800 * idle
