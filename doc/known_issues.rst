@@ -108,6 +108,11 @@ Open weaknesses
        checks the build with Verilator's lint of the 32-branch build only.
        The copies now include ``formal/``, whose checkers the testbenches
        bind.
+   * - Tiled jobs cannot run on the 8-branch build
+     - Tiled points need L = N, and that build holds at most 4 segments, so
+       its push refuses every tiled job. The tiled edge cells and guard
+       points are tested on the 32-branch and product builds, and proved on
+       unit harnesses whose inputs are free.
    * - The FFT delay lines are flip-flops
      - About 3,400 flip-flops sit in the FFT, most of them in the 63-entry
        delay lines. Moving the two longest lines into SRAM would save area
@@ -133,8 +138,8 @@ Not built yet
 Area notes
 ~~~~~~~~~~
 
-Hold repair at the fast corner adds about 48,000 buffers (about 14% of the
-cell area) in the 32-branch layout, because the repair aims at 0.45 ns of hold
+Hold repair adds 48,767 buffers and delay cells (0.76 mm2, about 16% of the
+standard-cell area) in the 32-branch layout (``make pnr``), because the repair aims at 0.45 ns of hold
 slack. The clock uncertainty of the constraints (0.25 ns), which allows for
 clock jitter and skew, is set for hold checks as well as setup. The repair adds
 its own margin of 0.2 ns (``HOLD_SLACK_MARGIN``) on top, which leaves room for
@@ -191,7 +196,7 @@ Missed targets
 
    * - Item
      - Reason
-   * - 16,695 flip-flops in the product build against the plan's 12,000
+   * - 16,670 flip-flops in the product build against the plan's 12,000
        (``make synth``, after two attempts)
      - The first measurement gave 19,286. The first attempt moved ctrl's data
        FIFO words into a RAM with a registered head and packed its slot
@@ -303,11 +308,11 @@ Open weaknesses
        cut's clear, a write of 1 in the cycle a bit sets, a data word pushed
        in the cycle of a pop, 64 queued seeks, saturated counters).
    * - Little setup margin in the tracking engine
-     - The whole product build meets 81.84 MHz by +0.02 ns (``make synth``,
-       layout estimate of the flat run), with -2.71 ns before repair at ideal
-       clocks. Synthesized alone, corr meets it by +0.06 ns, loops by
-       +0.08 ns, codegen by +0.16 ns, ctrl by +0.20 ns, seq by +0.20 ns and
-       sync by +0.24 ns.
+     - The whole product build meets 81.84 MHz by +0.29 ns (``make synth``,
+       layout estimate of the flat run), with -2.59 ns before repair at ideal
+       clocks. Synthesized alone in an earlier round, corr met it by
+       +0.06 ns, loops by +0.08 ns, codegen by +0.16 ns, ctrl by +0.20 ns,
+       seq by +0.20 ns and sync by +0.24 ns.
    * - A loop update takes up to 162 cycles with its RAM accesses
      - The plan's figure is about 150. The core takes up to 153 of them. 64
        queued intervals take about 10,400 cycles, within the specification's
@@ -374,6 +379,14 @@ Open weaknesses
        refusals of Weil starts during a build are filled in by the case
        generator (``gen_trk_table_cases.py``), which takes reads one or two
        samples after a build write to fall inside the build.
+   * - A stop one cycle before the boundary that starts an armed channel
+     - Seq applies a stop a cycle after the access completes, after that
+       cycle's boundary decisions. A stop of an armed channel that completes
+       in the cycle before its starting boundary may therefore leave it
+       ``STOPPING`` and visited for one block, where the specification allows
+       that only for a stop in the boundary cycle. This was found by reading
+       seq, not by a test: the top-level testbench completes every access
+       between two strobes and cannot place one in these cycles.
    * - A 2-bit run tag can wrap
      - Four starts of one channel within about 20,000 cycles could let an old
        item through. The specification states this as a rule for firmware.
