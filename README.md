@@ -94,14 +94,14 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | Detection at 38 dB-Hz, GPS timing setup (M = 1,023, L = 16, N = 16, tiled), 200 signal and 200 noise-only trials, threshold set on 5,000 noise-only searches | 64.5% detected (129 of 200), 0.5% false alarms (1 of 200), 126 of 129 detections within one bin and one half-chip | at least 90%, at most 1% | `make trials` |
 | FFT SQNR on random full-scale input against numpy.fft | 72.5 to 74.5 dB (N = 16), 67.0 to 68.3 dB (N = 32), 64.4 to 65.2 dB (N = 64) | at least 35 dB | `make test` (`fft_mixed`) |
 | Flip-flops of one correlator branch | 34 | 36 | `make synth` |
-| Flip-flops of the array (branches and shift line) per branch | 36.00 | 36 | `make synth` |
+| Flip-flops of the array (branches and shift line) per branch | 36.000 | 36 | `make synth` |
 | SRAM | 815,104 bits in 14 macros | 819,200 bits (800 Kbit) | `make synth` |
-| Setup slack at 81.84 MHz, slow corner, layout estimate of the flattened run (before repair with ideal clocks: -1.41 ns on 66 endpoints) | +0.15 ns | 0 | `make synth` |
-| Cell area of the product build, slow corner | 5.50 mm2 (157,452 cells), of which 3.19 mm2 SRAM | none given | `make synth` |
-| Layout of the 32-branch build (IHP SG13G2, 2.8 mm square die, 302,663 cells and 5 SRAM macros): routed nets, router DRC violations | 295,562 of 295,562 routed, 0 violations, 0 wiring opens | all routed, 0 | `make pnr` |
-| Layout of the 32-branch build: worst setup and hold slack at 81.84 MHz | setup +2.55 ns (slow), +6.02 ns (fast); hold +0.39 ns (slow), +0.13 ns (fast) | 0 | `make pnr` |
+| Setup slack at 81.84 MHz, slow corner, layout estimate of the flattened run (before repair with ideal clocks: -1.60 ns on 66 endpoints) | +0.30 ns | 0 | `make synth` |
+| Cell area of the product build, slow corner | 5.50 mm2 (157,366 cells), of which 3.19 mm2 SRAM | none given | `make synth` |
+| Layout of the 32-branch build (IHP SG13G2, 2.8 mm square die, 302,474 cells and 5 SRAM macros): routed nets, router DRC violations | 295,360 of 295,360 routed, 0 violations, 0 wiring opens | all routed, 0 | `make pnr` |
+| Layout of the 32-branch build: worst setup and hold slack at 81.84 MHz | setup +1.91 ns (slow), +5.69 ns (fast); hold +0.47 ns (slow), +0.07 ns (fast) | 0 | `make pnr` |
 | Routed netlist of the 32-branch build against the RTL | equivalent | equivalent | `make pnr` |
-| Synthesized product netlist (flat, 157,452 cells, 14 SRAM macros) in the simulator, started from unknown values: control outputs after reset | `pready_o`, `pslverr_o` and `irq_o` known from the release on, first reads return the reset values | known | `make gates` |
+| Synthesized product netlist (flat, 157,366 cells, 14 SRAM macros) in the simulator, started from unknown values: control outputs after reset | `pready_o`, `pslverr_o` and `irq_o` known from the release on, first reads return the reset values | known | `make gates` |
 | Synthesized product netlist: `top_gps_detect` (three GPS C/A jobs) | 3 of 3 results equal to the model | equal | `make gates` |
 | Line and branch coverage of `rtl/`, and the cover points | 96.2% lines (5,735 of 5,962), 94.9% branches (2,536 of 2,673); acquisition units 99.8% and 99.3%, tracking units 93.7% and 92.4%; 85 of 118 cover points hit and the other 33, all of the tracking engine, excluded with their reasons | 90%, every cover point | `make coverage` |
 | Formal proofs on the 8-branch build, including the job and abort bounds assembled from unit proofs (see `formal/README.rst`, "Proof chain") | 38 of 38 tasks proved or covered, in under 2 minutes on 8 processors; the prefill bound of Weil and memory codes is checked in simulation only | all | `make formal` |
@@ -119,8 +119,11 @@ took 73 minutes with 4 processes on a shared 8-core machine, most of it in the
 `dv/model/README.rst`). The two GPS cycle cases run outside CI as well,
 because each Verilator build and run takes 4 to 6 minutes. The same
 testbench runs the shorter top-level cases in CI. `make gates` took about two
-minutes, and the layout figures come from one `make pnr` run of 25 minutes on
-2 cores.
+minutes, and the layout figures come from one `make pnr` run of 14 minutes
+with 4 threads (the flow itself 11 minutes).
+`make synth` fails when the acquisition engine misses one of the
+specification's limits above; the tracking engine's figures are the plan's
+budgets and are only reported.
 
 ## Release 1.0
 
@@ -128,17 +131,14 @@ Release 1.0 contains every feature that the specification lists for the
 acquisition engine: the C/A path from capture to an APB result, Weil and
 memory codes, BOC and SCPC, the grouped dump, the job queue with abort and
 flush, and every error and reset case of `doc/interface.rst`. For this
-release the following were run on the final RTL: `.ci/run` (lint, elab,
-formal, mutants, coverage and the test suite), `make gps-cycles`,
-`make gates` and `make synth`. `make trials` ran on the final model. The layout
-figures of `make pnr` come from a run on the RTL before this release's added
-assertions and the rewrite of one wipe-off function. Synthesis of the product
-build gave the same netlist statistics before and after those changes. No
-KLayout DRC or LVS was run. `make formal` ran again after
-the last proofs were added. The job bound of the specification is proved unit
-by unit, with one part (the shift-line prefill of Weil and memory codes)
-checked in simulation only, and the GPS timing setup misses the detection
-target. Both
+release the following were run on the final RTL of the acquisition engine:
+`.ci/run` (lint, elab, formal, mutants, coverage and the test suite),
+`make gps-cycles`, `make gates`, `make synth` and `make pnr`. `make trials`
+ran on the model before its push check refused tiled points with fewer
+segments than FFT points. Neither trial setup pushes such a job. No KLayout
+DRC or LVS was run. The job bound of the specification is proved unit by
+unit, with one part (the shift-line prefill of Weil and memory codes) checked
+in simulation only, and the GPS timing setup misses the detection target. Both
 are listed with the other open items in `doc/known_issues.rst`.
 
 ## Tracking engine
@@ -190,8 +190,8 @@ What is still missing or missed is in `doc/known_issues.rst`.
 | 48 pilots searching 1,800-chip secondary codes and 16 C/A channels, every epoch cut in one block | all 48 in secondary sync at the epoch the model predicts, no overrun; record to update 7,464 cycles; visits 2,191 cycles a block | 16,384 and 2,192 (the specification's bounds) | `make test` (`trk_sig_secondary_load`) |
 | Residue-table builds, from the `TABLE_BUILD` write to the first poll that shows the build done (8-channel build, 4.092 Msps) | 10,223 and 10,243 at once: 6,130 to 6,150 cycles; 10,007: 6,014 to 6,034 cycles | 6,167, 6,177 and 6,059 (the specification's bound) | `make test` (`trk_top_tables`, which holds each build to its bound within one sample; the ranges come from runs of the same case with a stricter expectation, `gen_trk_table_cases.py --probe`) |
 | SRAM of the product build (64 channels, 20 lanes) | 348,160 bits in 48 macros | 327,680 (the plan's budget), missed | `make synth` |
-| Flip-flops of the product build | 16,695 | 12,000 (the plan's budget), missed | `make synth` |
-| Setup slack at 81.84 MHz, slow corner, layout estimate of the flat run | +0.02 ns (4.84 mm2, 149,570 cells) | 0 | `make synth` |
+| Flip-flops of the product build | 16,670 | 12,000 (the plan's budget), missed | `make synth` |
+| Setup slack at 81.84 MHz, slow corner, layout estimate of the flat run | +0.29 ns (4.85 mm2, 149,970 cells) | 0 | `make synth` |
 | C/A phase lock within 300 ms at 38 dB-Hz from up to 150 Hz and half a chip off, 200 model trials | 195 (97.5%) | at least 95% (the plan's) | `make trk-trials` |
 | C/A bit sync within 3 s at 38 dB-Hz with the right boundary, same trials | 200 (100%) | at least 99% (the plan's) | `make trk-trials` |
 | C/A lock held for 10 s at 30 dB-Hz with 100 Hz/s of Doppler rate, 100 model trials | 99 (99.0%) | at least 95% (the plan's) | `make trk-trials` |
