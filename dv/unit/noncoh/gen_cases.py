@@ -108,6 +108,11 @@ class Case:
     def emit_job(self, job, passes, abort_after=0):
         rng = self.rng
         coh_at, fft_at = self.upstream_flags(sum(len(cells) for _, cells, _ in passes))
+        result = None if abort_after else ref.run_job(job, [(cmd, cells) for cmd, cells, _ in passes])
+        # A job that clamps in noncoh itself keeps both flags low, so its own
+        # power and sum clamps alone must set the result's flag
+        if result is not None and result["saturated"]:
+            coh_at = fft_at = 0
         self.lines.append(
             "J %x %x %x %x %x %x %x %x %x %x %x %x %x %x" % (
                 FFT_SIZES[job.points], job.step, job.nc_shift, job.excl_phase, job.excl_bin,
@@ -125,7 +130,6 @@ class Case:
         if abort_after:
             self.lines.append("A")
             return None
-        result = ref.run_job(job, [(cmd, cells) for cmd, cells, _ in passes])
         fields = []
         for slot in range(ref.NUM_PEAKS):
             if slot < len(result["peaks"]):
