@@ -246,13 +246,17 @@ Not built yet
        because two survived their tests: M47 (the lane pointer after a
        visit's flush, which the next visit's first word overwrites) and M48
        (a flag read only by an assertion). Both look equivalent in the
-       engine but not in their module alone. Both survived again after this
-       round's corr changes. One waiver of the table is taken (M50). M40 was
-       waived too until the code generator's stream tests caught it, so one
-       waiver is free, but a share with two survivors still cannot join. The
-       other tracking shares run in CI. The rows whose lines were rewritten
-       this round (M37, M43, M55) left the table and were drawn again (M63
-       to M65).
+       engine but not in their module alone, and both waivers of the table
+       are taken (M40 and M50), so the share cannot join. The other tracking
+       shares run in CI. The rows whose lines were rewritten (M37, M43, M55)
+       left the table and were drawn again (M63 to M65).
+   * - M40 is waived, not caught
+     - It had read as caught only because the runner counted the listed
+       failure of ``trk_codegen_tiny`` as a kill. Every test that passes
+       lets it through, and it is equivalent in the engine (reason in its
+       row), not in the seek module alone. A unit test of the seek that
+       holds a request while the seek is busy would catch it, but the
+       engine never does that, so no such test was written.
    * - The runner's equivalence step reported M43 as proved
      - M43 makes memory-code reads return zero, which is not equivalent,
        yet eqy's simple strategy on the formal build passed it. The new test
