@@ -23,6 +23,9 @@ list. Any other failure is printed as ``FAIL`` with the reason and fails the
 run, and so is a time-out, a failed preparation, or an exit code with no
 failure line. A listed test that passes is printed as ``PASS (listed as
 known)`` and does not fail the run, but its entries should then be removed.
+Verilator stops at the first failed assertion and words its messages
+differently, so an entry may give a ``known_failure_verilator`` of the same
+form for the coverage runs.
 
 Acquisition engine
 ------------------

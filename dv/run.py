@@ -28,23 +28,28 @@ def check_known(entry):
     if bool(entry.get("known_issue")) != bool(failure):
         raise ValueError(f"{entry['manifest']}: {entry['name']} needs known_issue and known_failure together")
     if failure is None:
+        if "known_failure_verilator" in entry:
+            raise ValueError(f"{entry['manifest']}: {entry['name']} has known_failure_verilator without known_issue")
         return
-    if not isinstance(failure, dict) or set(failure) - {"match", "allow"} or not failure.get("match"):
-        raise ValueError(f"{entry['manifest']}: {entry['name']}: known_failure takes a match list and an allow list")
-    try:
-        entry["known_patterns"] = {key: [re.compile(text) for text in failure.get(key, [])]
-                                   for key in ("match", "allow")}
-    except (re.error, TypeError) as error:
-        raise ValueError(f"{entry['manifest']}: {entry['name']}: known_failure pattern: {error}")
+    # Verilator stops at the first failed assertion and words its messages its own way, so an
+    # entry may state that run's failure apart
+    for field, key in (("known_failure", "known_patterns"), ("known_failure_verilator", "known_patterns_verilator")):
+        failure = entry.get(field, entry["known_failure"])
+        if not isinstance(failure, dict) or set(failure) - {"match", "allow"} or not failure.get("match"):
+            raise ValueError(f"{entry['manifest']}: {entry['name']}: {field} takes a match list and an allow list")
+        try:
+            entry[key] = {kind: [re.compile(text) for text in failure.get(kind, [])] for kind in ("match", "allow")}
+        except (re.error, TypeError) as error:
+            raise ValueError(f"{entry['manifest']}: {entry['name']}: {field} pattern: {error}")
 
 
-def known_mismatch(test, text):
+def known_mismatch(test, text, sim):
     """Why a failed run's log departs from the failure its entry states, or an empty string when it does not."""
     lines = text.splitlines()
     failures = [line for line in lines if FAILURE.search(NO_MISMATCH.sub("", line))]
     if not failures:
         return "no failure message in the log"
-    patterns = test["known_patterns"]
+    patterns = test["known_patterns_verilator" if sim == "verilator" else "known_patterns"]
     for pattern in patterns["match"]:
         if not any(pattern.search(line) for line in lines):
             return f"no line matches '{pattern.pattern}'"
@@ -176,7 +181,7 @@ def main():
             # A known issue passes as KNOWN only when its log shows the stated failure and no other
             known = bool(test.get("known_issue")) and not ok
             if known:
-                why = "the simulator did not run to its end" if text is None else known_mismatch(test, text)
+                why = "the simulator did not run to its end" if text is None else known_mismatch(test, text, options.sim)
                 if why:
                     known = False
                     reason = f"{reason}; not the known failure: {why}"
