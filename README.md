@@ -107,7 +107,7 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | Formal proofs on the 8-branch build, including the job and abort bounds assembled from unit proofs (see `formal/README.rst`, "Proof chain") | 38 of 38 tasks proved or covered, in under 2 minutes on 8 processors; the prefill bound of Weil and memory codes is checked in simulation only | all | `make formal` |
 | Formal proofs of the tracking engine on its formal build (4 channels, 2 lanes; see `formal/README.rst`) | 11 of 12 tasks proved or covered: visit order, records taken once or dropped, pending updates applied once, stale items dropped; the block bound of the visits is not decided (known issue) | all | `make formal` |
 | Mutants of the acquisition engine | 29 of 30 killed, 1 proved equivalent by eqy (M31, a change to a reduction that only collects unused bits), none waived | at most 2 waived | `make mutants` |
-| Mutants of the tracking engine (30 rows) | input, sequencer, code generator, sync, loops and ctrl shares in CI: 24 of 25 killed, 1 waived (M50, reason in its row); the corr share (5 rows) run again after its change, 3 killed and 2 not (listed in `doc/known_issues.rst`), so it is not in CI yet; M37, M43 and M55 left with their lines and were drawn again as M63 to M65 | at most 2 waived | `make mutants`, and `dv/mutants/run.py --units` for a share |
+| Mutants of the tracking engine (30 rows) | input, sequencer, code generator, sync, loops and ctrl shares in CI: 23 of 25 killed, 2 waived (M40 and M50, reasons in their rows); the corr share (5 rows) run again after its change, 3 killed and 2 not (listed in `doc/known_issues.rst`), so it is not in CI yet; M37, M43 and M55 left with their lines and were drawn again as M63 to M65 | at most 2 waived | `make mutants`, and `dv/mutants/run.py --units` for a share |
 
 The detection trials use a complex baseband model: a GPS C/A signal with
 code Doppler, complex white Gaussian noise over the sampling bandwidth (equal
