@@ -308,7 +308,7 @@ Open weaknesses
        the tuned profiles it read a median 26.8 dB-Hz for a true 30 dB-Hz at
        the end of the hold trials, which therefore leave ``CN0_THRESH`` off.
    * - Tracking cover points not reached
-     - 33 of the 118 cover points are not reached in ``make coverage`` and
+     - 33 of the 121 cover points are not reached in ``make coverage`` and
        are excluded with their reasons: the secondary-sync points, because
        the signal cases run in the simulator only, and windows no case aims
        at yet (a restart while a seek is queued, a loop write meeting the

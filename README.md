@@ -103,7 +103,7 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | Routed netlist of the 32-branch build against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized product netlist (flat, 157,366 cells, 14 SRAM macros) in the simulator, started from unknown values: control outputs after reset | `pready_o`, `pslverr_o` and `irq_o` known from the release on, first reads return the reset values | known | `make gates` |
 | Synthesized product netlist: `top_gps_detect` (three GPS C/A jobs) | 3 of 3 results equal to the model | equal | `make gates` |
-| Line and branch coverage of `rtl/`, and the cover points | 96.2% lines (5,735 of 5,962), 94.9% branches (2,536 of 2,673); acquisition units 99.8% and 99.3%, tracking units 93.7% and 92.4%; 85 of 118 cover points hit and the other 33, all of the tracking engine, excluded with their reasons | 90%, every cover point | `make coverage` |
+| Line and branch coverage of `rtl/`, and the cover points | 96.2% lines (5,767 of 5,996), 94.9% branches (2,561 of 2,699); acquisition units 99.8% and 99.3%, tracking units 93.6% and 92.4%; 88 of 121 cover points hit and the other 33, all of the tracking engine, excluded with their reasons | 90%, every cover point | `make coverage` |
 | Formal proofs on the 8-branch build, including the job and abort bounds assembled from unit proofs (see `formal/README.rst`, "Proof chain") | 38 of 38 tasks proved or covered, in under 2 minutes on 8 processors; the prefill bound of Weil and memory codes is checked in simulation only | all | `make formal` |
 | Formal proofs of the tracking engine on its formal build (4 channels, 2 lanes; see `formal/README.rst`) | 11 of 12 tasks proved or covered: visit order, records taken once or dropped, pending updates applied once, stale items dropped; the block bound of the visits is not decided (known issue) | all | `make formal` |
 | Mutants of the acquisition engine | 29 of 30 killed, 1 proved equivalent by eqy (M31, a change to a reduction that only collects unused bits), none waived | at most 2 waived | `make mutants` |
