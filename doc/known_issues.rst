@@ -386,14 +386,6 @@ Open weaknesses
        refusals of Weil starts during a build are filled in by the case
        generator (``gen_trk_table_cases.py``), which takes reads one or two
        samples after a build write to fall inside the build.
-   * - A stop one cycle before the boundary that starts an armed channel
-     - Seq applies a stop a cycle after the access completes, after that
-       cycle's boundary decisions. A stop of an armed channel that completes
-       in the cycle before its starting boundary may therefore leave it
-       ``STOPPING`` and visited for one block, where the specification allows
-       that only for a stop in the boundary cycle. This was found by reading
-       seq, not by a test: the top-level testbench completes every access
-       between two strobes and cannot place one in these cycles.
    * - A 2-bit run tag can wrap
      - Four starts of one channel within about 20,000 cycles could let an old
        item through. The specification states this as a rule for firmware.
