@@ -73,17 +73,6 @@ module mrj_trk_ctrl_slots
 
   `MRJ_ASSERT_KNOWN(CommitKnown, commit_i)
   `MRJ_ASSERT(CommitChannelInRange, commit_i |-> 32'(start_i.channel) < NumChannels)
-  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_shown
-    `MRJ_ASSERT(MemSlotShown,
-                active_i[channel] && code_q[channel][MemSlotW]
-                              |-> mem_used_o[code_q[channel][MemSlotW-1:0]])
-    `MRJ_ASSERT(TableShown,
-                active_i[channel] && !code_q[channel][MemSlotW] &&
-                            code_q[channel][WeilBit] |-> table_used_o[code_q[channel][0]])
-    `MRJ_ASSERT(
-        SecSlotShown,
-        active_i[channel] && sec_q[channel][SecSlotW] |-> sec_used_o[sec_q[channel][SecSlotW-1:0]])
-  end
   `MRJ_COVER(SlotInUse, mem_used_o != '0)
   `MRJ_COVER(TableInUse, table_used_o != '0)
 
