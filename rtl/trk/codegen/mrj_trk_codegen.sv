@@ -319,7 +319,7 @@ module mrj_trk_codegen
         end
       end
       SEEK_REPORT: begin
-        if (!seek_current || seek_seen || seek_stopped) begin
+        if (!seek_current || seek_seen) begin
           seek_state_d = SEEK_IDLE;
         end
       end
