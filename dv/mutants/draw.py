@@ -12,7 +12,7 @@ from run import previous_line
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "seed", "context", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "seed", "context", "waiver", "proof"]
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [

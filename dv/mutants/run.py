@@ -4,6 +4,7 @@
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -13,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ACTIVE = os.path.join(ROOT, "dv", "mutants", "active_units.txt")
 COPIED = ["rtl", "dv", "formal", "lint", "tools", "Makefile"]
+PROOF_TIMEOUT_S = 900
 
 
 def active_units():
@@ -58,26 +60,34 @@ def build_of(row):
     return "rtl/pnr.f", "rtl/formal.f", "mrj_top"
 
 
+def expand(text, roots):
+    """Fill a proof file's placeholders: @GOLD@ and @GATE@ are the two trees,
+    @GOLD:list.f@ and @GATE:list.f@ the defines and sources of a build list."""
+    def listing(match):
+        defines, sources = build_sources(roots[match.group(1)], match.group(2))
+        return " ".join(defines + sources)
+    text = re.sub(r"@(GOLD|GATE):([^@]+)@", listing, text)
+    return text.replace("@GOLD@", roots["GOLD"]).replace("@GATE@", roots["GATE"])
+
+
 def prove_equivalent(row, copy):
-    """Prove the mutated module equal to the original with eqy on the formal build."""
-    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    """Run the row's equivalence proof: eqy on the unmutated tree (gold) and the copy (gate)."""
+    source = os.path.join(ROOT, "dv", "mutants", "proofs", row["proof"])
     work = os.path.join(copy, "build", "equivalence")
     os.makedirs(work, exist_ok=True)
-    sections = []
-    for name, base in (("gold", ROOT), ("gate", copy)):
-        defines, sources = build_sources(base, build_of(row)[1])
-        sections.append(f"[{name}]\nread_slang -D SYNTHESIS {' '.join(defines)} "
-                        f"{' '.join(sources)} --top {module}\n"
-                        f"prep -top {module}\n")
+    with open(source) as handle:
+        text = expand(handle.read(), {"GOLD": ROOT, "GATE": copy})
     config = os.path.join(work, "mutant.eqy")
     with open(config, "w") as handle:
-        handle.write("\n".join(sections) + "\n[strategy simple]\nuse sat\ndepth 5\n")
+        handle.write(text)
     try:
         result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "run"), config], cwd=work,
-                                capture_output=True, text=True, timeout=600)
+                                capture_output=True, text=True, timeout=PROOF_TIMEOUT_S)
     except subprocess.TimeoutExpired:
-        return False
-    return result.returncode == 0 and "DONE (PASS" in result.stdout
+        return "proof time-out"
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "proved equivalent"
+    return "proof failed"
 
 
 def run_mutant(row, build, python):
@@ -144,11 +154,12 @@ def run_mutant(row, build, python):
         verdict = "killed by the preparation check"
     elif result.returncode != 0:
         verdict = "not run"
-    elif row["file"].startswith("rtl/trk/"):
-        # eqy passed a tracking mutant that a test later showed to differ
-        verdict = "survived"
-    elif prove_equivalent(row, copy):
-        verdict = "proved equivalent"
+    elif row.get("proof"):
+        # Only a row that names its own proof gets one. A proof over a whole
+        # build once passed a mutant that a test later showed to differ.
+        verdict = prove_equivalent(row, copy)
+        if verdict != "proved equivalent":
+            verdict = f"survived ({verdict})"
     else:
         verdict = "survived"
     return row, verdict, output.strip().splitlines()[-1] if output.strip() else ""
@@ -160,29 +171,43 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--python", default=sys.executable)
     parser.add_argument("--units", default="", help="comma-separated units to run instead of the active ones")
+    parser.add_argument("--ids", default="", help="comma-separated rows to run instead of the active ones")
     options = parser.parse_args()
 
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
-    units = set(options.units.split(",")) if options.units else active_units()
+    if options.ids:
+        wanted = set(options.ids.split(","))
+        chosen = [row for row in rows if row["id"] in wanted]
+    else:
+        units = set(options.units.split(",")) if options.units else active_units()
+        chosen = [row for row in rows if row["unit"] in units]
     # The copies run with their own folder as the working folder
     options.build = os.path.abspath(options.build)
-    chosen = [row for row in rows if row["unit"] in units]
-    waived = {row["id"] for row in rows if row.get("waiver")}
     if not chosen:
         print("no active mutants")
         print("0 passed, 1 failed")
         return 1
 
     os.makedirs(options.build, exist_ok=True)
-    failures = 0
+    counts = {"killed": 0, "proved equivalent": 0, "waived": 0, "not killed": 0}
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for row, verdict, last in pool.map(lambda r: run_mutant(r, options.build, options.python), chosen):
-            print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {verdict} ({row['test']})")
-            if not verdict.startswith(("killed", "proved")) and row["id"] not in waived:
-                failures += 1
-    print(f"mutants: {len(chosen) - failures} killed or proved equivalent, {failures} not killed")
-    return 1 if failures else 0
+            waived = bool(row.get("waiver")) and not verdict.startswith(("killed", "proved"))
+            shown = f"{verdict}, waived" if waived else verdict
+            print(f"{row['id']} {row['unit']:11} {row['file']}:{row['line']} {shown} ({row['test']})")
+            if verdict.startswith("killed"):
+                counts["killed"] += 1
+            elif verdict == "proved equivalent":
+                counts["proved equivalent"] += 1
+            elif waived:
+                counts["waived"] += 1
+            else:
+                counts["not killed"] += 1
+    skipped = len(rows) - len(chosen)
+    print(f"mutants: {len(chosen)} of {len(rows)} rows run ({skipped} not run), "
+          + ", ".join(f"{value} {name}" for name, value in counts.items()))
+    return 1 if counts["not killed"] else 0
 
 
 if __name__ == "__main__":
