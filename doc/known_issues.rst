@@ -108,9 +108,9 @@ Open weaknesses
    * - The mutant runner counts any failing simulator run as a kill
      - A mutant copy that does not compile in the simulator (for example a
        file list that names a missing file) would read as killed. The runner
-       checks the build with Verilator's lint of the 32-branch build only.
-       The copies now include ``formal/``, whose checkers the testbenches
-       bind.
+       checks the build with Verilator's and slang's lint of the row's layout
+       build only (32 branches, or 8 channels for the tracking engine). The
+       copies include ``formal/``, whose checkers the testbenches bind.
    * - Tiled jobs cannot run on the 8-branch build
      - Tiled points need L = N, and that build holds at most 4 segments, so
        its push refuses every tiled job. The tiled edge cells and guard
@@ -244,28 +244,6 @@ Not built yet
 
    * - Item
      - Reason
-   * - The mutant share of the tracking corr unit in CI
-     - Its rows were run once and are not in ``active_units.txt`` yet,
-       because two survived their tests: M47 (the lane pointer after a
-       visit's flush, which the next visit's first word overwrites) and M48
-       (a flag read only by an assertion). Both look equivalent in the
-       engine but not in their module alone, and both waivers of the table
-       are taken (M40 and M50), so the share cannot join. The other tracking
-       shares run in CI. The rows whose lines were rewritten (M37, M43, M55)
-       left the table and were drawn again (M63 to M65).
-   * - M40 is waived, not caught
-     - It had read as caught only because the runner counted the listed
-       failure of ``trk_codegen_tiny`` as a kill. Every test that passes
-       lets it through, and it is equivalent in the engine (reason in its
-       row), not in the seek module alone. A unit test of the seek that
-       holds a request while the seek is busy would catch it, but the
-       engine never does that, so no such test was written.
-   * - The runner's equivalence step reported M43 as proved
-     - M43 makes memory-code reads return zero, which is not equivalent,
-       yet eqy's simple strategy on the formal build passed it. The new test
-       ``trk_top_code_rams`` kills it. The runner no longer runs eqy for
-       tracking rows. The acquisition row M31 was checked by reading as well:
-       it only changes a reduction of unused bits.
    * - The bound on a block's visits is not proved (``trk_visit:bound``)
      - Two attempts did not decide it. The property-directed engine ran up
        to 600 s, and then, with the assumption that starts come at least 26
@@ -307,6 +285,12 @@ Open weaknesses
        chip, so a loss-of-lock test on C/N0 can fire on strong signals. With
        the tuned profiles it read a median 26.8 dB-Hz for a true 30 dB-Hz at
        the end of the hold trials, which therefore leave ``CN0_THRESH`` off.
+   * - Three mutant proofs run on the formal builds
+     - The eqy jobs of M31 (8 branches), M47 (2 lanes) and M50 (4 channels)
+       read the formal builds, to keep ``make mutants`` short. The logic they
+       change does not depend on those sizes, but the proofs do not show it
+       for the product builds. M47's job passed once on the 20-lane layout
+       build as well. M48's job reads the layout build.
    * - Tracking cover points not reached
      - 33 of the 121 cover points are not reached in ``make coverage`` and
        are excluded with their reasons: the secondary-sync points, because

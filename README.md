@@ -106,8 +106,8 @@ specification's. Open items are listed in `doc/known_issues.rst`.
 | Line and branch coverage of `rtl/`, and the cover points | 96.2% lines (5,767 of 5,996), 94.9% branches (2,561 of 2,699); acquisition units 99.8% and 99.3%, tracking units 93.6% and 92.4%; 88 of 121 cover points hit and the other 33, all of the tracking engine, excluded with their reasons | 90%, every cover point | `make coverage` |
 | Formal proofs on the 8-branch build, including the job and abort bounds assembled from unit proofs (see `formal/README.rst`, "Proof chain") | 38 of 38 tasks proved or covered, in under 2 minutes on 8 processors; the prefill bound of Weil and memory codes is checked in simulation only | all | `make formal` |
 | Formal proofs of the tracking engine on its formal build (4 channels, 2 lanes; see `formal/README.rst`) | 11 of 12 tasks proved or covered: visit order, records taken once or dropped, pending updates applied once, stale items dropped; the block bound of the visits is not decided (known issue) | all | `make formal` |
-| Mutants of the acquisition engine | 29 of 30 killed, 1 proved equivalent by eqy (M31, a change to a reduction that only collects unused bits), none waived | at most 2 waived | `make mutants` |
-| Mutants of the tracking engine (30 rows) | input, sequencer, code generator, sync, loops and ctrl shares in CI: 23 of 25 killed, 2 waived (M40 and M50, reasons in their rows); the corr share (5 rows) run again after its change, 3 killed and 2 not (listed in `doc/known_issues.rst`), so it is not in CI yet; M37, M43 and M55 left with their lines and were drawn again as M63 to M65 | at most 2 waived | `make mutants`, and `dv/mutants/run.py --units` for a share |
+| Mutants of the acquisition engine (31 rows) | 30 killed, 1 proved equivalent by eqy (M31, a change to a reduction that only collects unused bits), none waived; M04 is back on its rewritten line (see `dv/mutants/README.rst`) | at most 2 waived | `make mutants` |
+| Mutants of the tracking engine (33 rows, every unit in CI) | 30 killed, 3 proved equivalent by eqy (M47 in the aligner's lane context, M48 and M50), none waived; M37, M43 and M55 are back on their rewritten lines, M42 stays out because it does not build | at most 2 waived | `make mutants` |
 
 The detection trials use a complex baseband model: a GPS C/A signal with
 code Doppler, complex white Gaussian noise over the sampling bandwidth (equal
