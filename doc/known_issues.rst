@@ -69,6 +69,11 @@ Open weaknesses
 
    * - Item
      - Reason
+   * - ``.ci/run`` takes longer than the half hour it aims at
+     - A clean run took 42 minutes on a 2-core machine: about 10 for the
+       mutants (each tracking row runs a two-minute top-level test, and the
+       proofs of M48 and M50 take about 4 and 3 minutes), 19 for coverage,
+       which builds every case again in Verilator, and 8 for the tests.
    * - The job bound is proved unit by unit, but the shift-line prefill of
        Weil and memory codes is checked in simulation only
      - The front end proves the prefill for LFSR codes. For table codes an
