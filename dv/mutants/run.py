@@ -54,10 +54,10 @@ def build_sources(base, listing):
 
 
 def build_of(row):
-    """Layout build list, formal build list and top of the engine that holds the row's file."""
+    """Layout build list and top of the engine that holds the row's file."""
     if row["file"].startswith("rtl/trk/"):
-        return "rtl/trk_pnr.f", "rtl/trk_formal.f", "mrj_trk_top"
-    return "rtl/pnr.f", "rtl/formal.f", "mrj_top"
+        return "rtl/trk_pnr.f", "mrj_trk_top"
+    return "rtl/pnr.f", "mrj_top"
 
 
 def expand(text, roots):
@@ -124,7 +124,7 @@ def run_mutant(row, build, python):
 
     # A mutant that does not build is no kill; it leaves the table instead
     # Both front ends of the lint step must take it, as they take every build
-    layout_list, _, top = build_of(row)
+    layout_list, top = build_of(row)
     for command in (["verilator", "--lint-only", "-Wno-fatal", "-f", layout_list, "--top-module", top],
                     ["slang", "-q", "-f", layout_list, "--top", top]):
         build_check = subprocess.run(command, cwd=copy, capture_output=True, text=True)
