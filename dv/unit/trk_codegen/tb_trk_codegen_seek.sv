@@ -137,8 +137,12 @@ module tb_trk_codegen_seek;
     end
     $fclose(file);
 
-    file = open_case("results.txt");
+    file   = open_case("results.txt");
     fields = $fscanf(file, "%h", count);
+    if (fields != 1) begin
+      $display("TEST FAILED: results.txt header unparsed");
+      $finish;
+    end
     expected = new[count];
     for (int unsigned number = 0; number < count; number++) begin
       fields = $fscanf(
